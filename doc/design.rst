@@ -1,0 +1,233 @@
+=====================================
+Clarkia-PSW Design Specification
+=====================================
+
+.. contents::
+   :local:
+   :depth: 1
+
+1. Structure
+============
+
+The core contains eight units. Shared constants and types are in
+``csw_pkg``. RAMs sit behind ``csw_ram_sp``, which instantiates an ASAP7
+fakeram macro when ``CSW_ASAP7_MACROS`` is defined and a behavioural model
+otherwise. ``csw_rr_arb`` and ``csw_fifo`` are the common arbiter and FIFO.
+
+The units are listed in the following table.
+
+=============== ========= ======================================================
+Unit            Instances Job
+=============== ========= ======================================================
+``csw_ingress`` 5         Receive pipeline, header parse, malformed checks,
+                          routing, cell writing, decision and enqueue
+``csw_store``   1         Cell and link RAM banks, free map, preallocation,
+                          bank scheduling, chain discard
+``csw_queue``   1         Fifteen ordering lists, descriptor RAM, posted stamps
+``csw_fc``      1         Credit windows and accounting, UpdateFC scheduling,
+                          partner credits
+``csw_egress``  5         Class arbitration, credit check, chained cell reads,
+                          width conversion, TX stream
+``csw_cfg``     1         Five Type 1 configuration spaces
+``csw_err``     1         Local TLP writer, link enables, error events
+``csw_svc``     1         Hot-plug and INTx services (not built yet)
+=============== ========= ======================================================
+
+Ports are numbered 0 (upstream) to 4. Sources of TLPs are the five ingress
+ports and the local writer (source 5). Classes are posted (0), non-posted (1)
+and completion (2).
+
+2. Cells and Chains
+===================
+
+A cell holds 8 dwords. A TLP is stored as received: its header starts dword 0
+of its first cell and the payload and digest follow packed, so a TLP of N
+dwords takes ceil(N/8) cells (17 at most). One upstream beat fills one cell and
+two downstream beats fill one cell.
+
+Cell ids are 10 bits at every store size. The bank of a cell is its id modulo
+the number of banks and its row is the id divided by the number of banks.
+Each bank holds a cell RAM (256 x 256) and a link RAM (256 x 32) accessed
+together. A link entry (``link_t``) names the next two cells of the chain, a
+last-cell flag and the count of valid dwords.
+
+Every writer holds three preallocated cells (``o_pre_cell``), valid together
+(``o_pre_valid``). A writer appending to a chain writes cell ``pre_cell[0]``
+with link ``{pre_cell[1], pre_cell[2]}`` and ``wr_pop`` set, which consumes
+``pre_cell[0]`` when granted. A rewrite of a cell already owned (head rewrite,
+completion in place) has ``wr_pop`` clear. Write requests are granted in the
+same cycle (``o_wr_gnt``), and a writer holds its request until granted.
+Writes of one writer are granted in the order requested.
+
+A cell may be read only after its last write has been granted. Readers request
+a cell (``i_rd_req``, ``i_rd_cell``) and are granted in the same cycle. Data and
+link arrive with ``o_rd_valid`` exactly two cycles after the grant
+(``RD_LAT``). Because a link names two cells ahead and a descriptor carries the
+first two cells, a reader can request one cell per cycle along a chain. Each
+bank serves one access per cycle, granted round robin among six writers and
+six readers (five egress ports and the discard engine).
+
+Readers free cells through ``i_free_valid`` and ``i_free_cell`` (two per
+reader per cycle). The egress frees every cell but the head after reading it,
+and the head cell when the TLP's last beat has been accepted. A chain that is
+dropped is given to the discard engine (``i_disc_*``: head cell, second cell,
+number of cells), which walks it through the link RAM and frees each cell.
+
+The free map is one flop per cell, reset to all free, so the store is usable in
+the first cycle after reset. Allocation never finds the free map empty,
+because every stored cell is backed by credits (section 5).
+
+3. Ingress
+==========
+
+The ingress is a pipeline holding up to one TLP per stage and accepts one beat
+per cycle while TLPs arrive back to back. Its budget from the transfer of a
+one-beat TLP in cycle 0 to ``o_enq_valid`` is 4 cycles:
+
+===== ===========================================================
+Cycle Step
+===== ===========================================================
+1     Beat registered, header parse, snapshot, head cell write
+2     Window compare, first stage
+3     Window compare, second stage, route, end checks, decision
+4     Head rewrite granted where needed, enqueue
+===== ===========================================================
+
+The first four header dwords of each TLP travel down the decode stages. All
+cells are written as they fill. At the decision the head cell is rewritten
+only for a Type 1 to Type 0 conversion (dwords 0 to 4 kept, the digest
+included) or a UR completion (3 dwords), and the rewrite is granted before the
+enqueue. No more cells are stored than the Length field implies, and none for
+a TLP that exceeds the credits available. Further beats are accepted and
+discarded.
+
+The decision of each TLP is one of the following:
+
+* forward: enqueue one descriptor on one egress list,
+* local: hand a configuration request to ``csw_cfg`` (port 0 only),
+* unsupported non-posted: rewrite the head cell as a UR completion and
+  enqueue it on the ingress port's own completion list,
+* drop: give the chain to the discard engine (unless no cell was stored) and
+  return the credits through ``o_ret_*``.
+
+The ingress keeps its own count of credits received per class
+(``o_cr_hdr``, ``o_cr_data``) and checks each header against the limits of
+``csw_fc`` (``i_cl_*``). A configuration write handed to ``csw_cfg`` is a
+barrier: the next header is not parsed until ``csw_cfg`` has accepted the
+write. ``csw_cfg`` applies a write accepted in cycle t so that a snapshot taken
+in cycle t+1 sees it.
+
+A descriptor written by the ingress carries, for a forwarded TLP, its first two
+cells, its dword count, its data credits (``tx_data`` and ``ret_data``), the
+Relaxed Ordering bit for completions, ``stamp_src`` and ``ret_src`` equal to
+the ingress port and ``ret_cls`` equal to the TLP's class. For a UR completion
+``tx_data`` is 0, ``ret_cls`` is the request's class and ``ret_data`` its data
+credits.
+
+4. Ordering Queues
+==================
+
+Each egress port has a posted, a non-posted and a completion list. A
+descriptor (``desc_t``, 60 bits) lives in a descriptor RAM of four banks
+indexed by head cell. Each list keeps its head descriptor in flops, and the
+RAM entry of the tail TLP's head cell holds the next descriptor, so an enqueue
+is one RAM write and a dequeue one RAM read. When a list is empty after this
+cycle's dequeue, an enqueue loads the head flops directly. Each list accepts at
+most one enqueue per cycle. Enqueue ready may depend on valid, and an
+enqueuer holds its request stable until ready.
+
+For each egress port e and source s the queue counts posted TLPs enqueued
+(``P_enq[e][s]``) and posted TLPs dequeued (``P_deq[e][s]``), modulo 2^11. A
+non-posted or completion descriptor enqueued to e with ``stamp_src`` s takes
+``P_enq[e][s]`` as its stamp. It is eligible when ``P_deq[e][s]`` has reached
+the stamp, or when it is a completion with ``ro`` set. Posted heads are always
+eligible.
+
+A head is valid the cycle after the enqueue that made it head (empty-list
+bypass), and the next head is valid at most three cycles after a dequeue.
+
+5. Flow Control and Cell Accounting
+===================================
+
+Cells are accounted per source and class by whole credit windows. For each
+port and class, ``G_H`` and ``G_D`` are the header and data credits granted to
+the partner in total: the initial advertisement plus every growth step.
+Returning a departed TLP's credits raises the limit without changing the
+window, because those credits were counted in the window all along. A window
+of H header and D data credits reserves R(H, D) = H + floor((D + min(H, D)) / 2)
+cells, which covers every way a partner can spend them, including the credits
+of TLPs still stored. Stored cells are not added separately.
+
+The reservation of a class never falls below its floor, and the part above
+the floor is drawn from the shared pool. The budget is listed in the following
+table.
+
+======================================== ========= =========
+Item                                     Credits   Cells
+======================================== ========= =========
+Port 0 posted                            29 / 464  275
+Port 0 completion                        15 / 480  262
+Non-posted, every port                   4 / 2     6 each
+Ports 1 to 4 posted and completion       1 / 32    17 each
+Local writer                                       8
+Replication reserve (broadcast copies)             51
+Preallocated cells, 3 per writer                   18
+Shared pool                                        244
+Total                                              1024
+======================================== ========= =========
+
+A posted or completion class grows by one header and 32 data credits while the
+partner's available credits (limit minus received) stay below one header or 32
+data credits, if the pool has room and the class stays within its cap (160
+cells for ports 1 to 4, 300 cells for port 0). A class that goes idle keeps
+its credits.
+
+``o_upd_req`` for a class rises when its limit differs from the value last
+acknowledged and at least 16 cycles have passed since that class's last
+acknowledge, and every 18,000 cycles regardless. Partner limits are taken from
+``i_pfc_*``, with zero in an InitFC meaning infinite, and the credits consumed
+are counted from ``i_tx_cons_*``. A consumption reported in cycle t is
+reflected in ``o_tx_*_avail`` in cycle t+1.
+
+6. Egress
+=========
+
+The egress chooses among its three list heads by weighted round robin
+(posted 2, non-posted 1, completion 2 launches per round), skipping a class
+whose head is not valid, not eligible, or lacks partner credits. At launch it
+dequeues the head, reports the credits consumed and starts reading the chain:
+one cell per cycle into a prefetch buffer, converted from 256 to 128 bits on
+ports 1 to 4. Dword enables come from the descriptor's dword count. The next
+TLP's first two cells come from its descriptor, so TLPs follow each other
+without a gap.
+
+The head cell is freed, and the descriptor's credits returned (``o_ret_*``),
+when the last beat has been accepted. Budget: a head valid in cycle h gives
+``o_tx_valid`` in cycle h+4 at the latest on an idle port.
+
+7. Configuration Space
+======================
+
+``csw_cfg`` holds the Type 1 headers of the five bridges and presents the
+routing fields of each (``bridge_cfg_t``). It serves one request at a time.
+Type 0 requests go to the upstream bridge, which captures its bus number from
+every Type 0 write. Type 1 requests on the internal bus reach downstream bridge
+device+1 for function 0, and get UR otherwise. The completion is handed to the
+local writer, which writes it into the request's head cell and enqueues it on
+port 0's completion list with ``stamp_src`` 5 and the request's credits to
+return (non-posted, data credits of the request).
+
+8. Local Writer and Link Enables
+================================
+
+``csw_err`` writes completions into the request's cell (3 header dwords and
+one data dword for a configuration read) and enqueues them. It drives each
+port's ``link_enable``, low in reset and high from the first cycle after it.
+
+9. Resets
+=========
+
+There is one clock domain and one reset. Every control flop is reset; RAM
+contents and data registers are not, and nothing reads them before writing.
+The behaviour seen at the ports is given in the interface specification,
+section 5.
