@@ -326,8 +326,12 @@ the ingress port: Cpl (no data), status UR, Requester ID, Tag, TC and
 attributes copied from the request, Completer ID of the ingress bridge
 (upstream bridge: its captured bus, device 0; downstream bridge k: internal
 bus, device k-1), Byte Count 0 and Lower Address 0, as cocotbext-pcie encodes
-it. An unsupported posted request is discarded and counted. Its credits, and
-the request's credits, are returned.
+it. An unsupported posted request is discarded and counted, and so is a
+completion that cannot be routed. The credits of every TLP the switch
+answers or discards are returned.
+
+A request routed to a downstream port whose ``link_up`` is low is unsupported,
+and a completion routed to it is discarded.
 
 6.3 Malformed TLPs
 ------------------

@@ -141,6 +141,7 @@ package csw_pkg;
   typedef struct packed {
     logic [CELL_W-1:0] head_cell;                     // request head cell, reused for the completion
     logic              type1;                      // 0: upstream bridge, 1: internal bus
+    logic [7:0]        bus;
     logic [4:0]        dev;
     logic [2:0]        func;
     logic [9:0]        reg_num;                    // dword index, extended register included
