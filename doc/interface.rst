@@ -241,10 +241,22 @@ its transmit and receive state. ``link_up`` may rise only while
 any partial TLP on that port's receive stream and clears its partner credits.
 Partial transmission is abandoned too.
 
-The link-down flush of the containment unit (queued posted TLPs dropped and
-counted, non-posted requests answered with UR, completions dropped) is not
-built yet. Until it is, TLPs queued for a port whose link is down stay queued
-and are transmitted when the link returns. This is listed in the known issues.
+The link-down flush of the containment unit is not built yet. Until it is,
+TLPs queued for a port whose link is down stay queued and are transmitted when
+the link returns, and the credit windows of the port restart at InitFC while
+TLPs of the old link may still be stored. Both are listed in the known issues.
+The flush will follow these rules:
+
+* Queued posted TLPs for port n are dropped and counted, each queued
+  non-posted request is answered with one UR completion, and queued
+  completions are dropped and counted.
+* The flush keeps running while the link is down, so a TLP routed to port n
+  before the link fell and enqueued after it is flushed too.
+* ``link_enable`` of port n stays low until every TLP whose routing saw port n
+  up has been enqueued and flushed or dropped, and every TLP received from
+  port n has left the store. Only then are the port's credit counters cleared
+  and its initial limits loaded, so no credit of the old link is returned to
+  the new one.
 
 6. Routing
 ==========

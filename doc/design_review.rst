@@ -1,0 +1,181 @@
+==================================
+Clarkia-PSW Design Review Record
+==================================
+
+1. Scope
+========
+
+The plan was reviewed before design against the requirements alone. Each
+finding below was shown by a concrete failing case, and the plan was fixed
+before the RTL was written. A second reading of the plan and the requirements
+added the findings numbered SR-1 to SR-5. The last column names the test or
+run that covers each finding, or says what is still missing. Severity is
+critical (data loss, hang or a missed target by design), major (a wrong result
+in a reachable case) or minor.
+
+2. Findings
+===========
+
+The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 34 8 28 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A chain read one cell every two cycles, because the next cell's address
+       came from a link RAM read of two cycles. The upstream egress reached
+       61% of the link rate.
+     - major
+     - Link entries name the next two cells, writers hold cells ahead, and
+       descriptors carry the first two cells, so a reader issues one read per
+       cycle.
+     - Store unit test of back-to-back chain reads; upstream completion
+       throughput (planned with reads).
+   * - DR-02
+     - Broadcast copies made by the local writer were enqueued after a later
+       write from port 0 and were not counted as posted from port 0, so a
+       later read could pass its copy. A broadcast with data did not fit one
+       cell.
+     - major
+     - Ingress 0 writes one full copy per downstream port with link up, from
+       a 51-cell replication reserve, and enqueues them as posted TLPs from
+       port 0 before its next TLP.
+     - Not built yet (port services). The reserve is in the cell budget.
+   * - DR-03
+     - Two reads to one endpoint: the second enqueue wrote the descriptor slot
+       that the dequeue of the first was reading, stranding the second read or
+       relaunching freed cells.
+     - critical
+     - An enqueue to a list that is empty after this cycle's dequeue loads the
+       head flops directly. One enqueue per list per cycle. Descriptor banks
+       are arbitrated between enqueue and dequeue.
+     - Ordering pipeline model (make model); queue unit test at every
+       enqueue-to-dequeue spacing.
+   * - DR-04
+     - The first configuration read spent the only non-posted header credit,
+       and its completion returned a completion credit, so enumeration hung on
+       the second request.
+     - critical
+     - The descriptor carries the credits to return (source, class, data)
+       apart from the credits needed at egress.
+     - Configuration sequences in every top-level test; credit balance check
+       at quiescence in the scoreboard.
+   * - DR-05
+     - Under bank contention a configuration completion written by the local
+       writer was overwritten by the ingress's pending head write, and a
+       reader could read a cell before its write.
+     - major
+     - A cell becomes visible only after its last write has been granted.
+     - Store assertion that no cell is read before its write is granted, run
+       in every simulation.
+   * - DR-06
+     - A write cut by link-down at beat 12 had its head cell freed and reused,
+       so the flush freed another TLP's cells.
+     - critical
+     - The egress frees the head cell only when the last beat is accepted.
+     - Egress head-free rule in every test. Link-down in mid-transmission is
+       not built yet.
+   * - DR-07
+     - A block reset with the links up cleared partner credits with no InitFC
+       coming, and the core's limits restarted while the partner's consumed
+       counts carried on.
+     - critical
+     - Each port's link-enable holds the link layer in DL_Inactive during
+       reset, so both sides restart from InitFC.
+     - Top-level reset test under traffic, with an access in the first cycle
+       after link-up.
+   * - DR-08
+     - A 16-byte write with a 4-dword header and a digest takes 2 cells
+       against 1.5 reserved. A read header followed by 16 beats of payload
+       was stored whole.
+     - major
+     - Reserve H + floor((D + min(H, D)) / 2) cells for H header and D data
+       credits. Store no more cells than the Length field implies and none
+       beyond the credits.
+     - Malformed and overflow tests; store assertion that the free map never
+       underflows.
+   * - DR-09
+     - A starved port's link came back after 200 cycles while 280 cells of
+       writes were still queued, and the old TLPs went to the new partner.
+     - major
+     - The flush covers everything enqueued until it drains, and link-enable
+       stays low until then.
+     - Not built yet (containment).
+   * - DR-10
+     - Holding the head cell until the decision added 2 to 3 dead cycles per
+       TLP on the upstream ingress, so the root complex stalled for credits.
+     - critical
+     - The ingress is a pipeline with one TLP per stage. Cells are written as
+       they fill and the head is rewritten only for a Type 1 to Type 0
+       conversion or a UR completion.
+     - First target run in make test; back-to-back one-beat TLPs.
+   * - DR-11
+     - At 0.84 cells per cycle a 300-cycle loop needs 29 posted headers, not
+       27. One non-posted header per downstream port allows 32% of the
+       completion target.
+     - critical
+     - Port 0 posted 29 / 464, port 0 completion 15 / 480, non-posted 4 / 2.
+     - First target run; initial advertisement checked at every link-up.
+   * - DR-12
+     - With the minimum advertisements on every port, the windows need about
+       760 cells from link-up against 512 in a 16 KiB store.
+     - critical
+     - The store holds 1024 cells in four banks.
+     - Cell budget in the design specification, section 5. Synthesis is not
+       run yet.
+   * - DR-13
+     - The hot-plug and INTx logic is about 6% of the default build, so the
+       minimum build cannot be 15% smaller.
+     - major
+     - No fix without padding. The figure is reported as measured.
+     - Not measured yet (synthesis).
+   * - SR-1
+     - After a link bounce, the credits of old TLPs still stored were returned
+       to the new link on top of its InitFC, so the partner held credits that
+       the store did not back.
+     - critical
+     - Link-enable of port n stays low until every TLP received from port n
+       has left the store; then the credit counters are cleared and the
+       initial limits loaded.
+     - Not built yet (containment). Rule in the interface specification,
+       section 5.2.
+   * - SR-2
+     - A read routed to port 2 while its link was up was enqueued after the
+       link-down flush had drained, so it was never answered, or reached the
+       replacement device.
+     - critical
+     - The flush keeps running while the link is down, and link-enable stays
+       low until every TLP whose snapshot saw the old link up has been
+       enqueued and flushed or dropped.
+     - Not built yet (containment). Rule in the interface specification,
+       section 5.2.
+   * - SR-3
+     - 29 four-byte writes released cells to the pool that their returned
+       credits needed again, so 29 cells were promised twice.
+     - critical
+     - Cells are reserved for the whole credit window of each class, stored
+       TLPs included (design specification, section 5).
+     - Accounting assertion in the flow-control unit; small-write burst
+       before the first target run.
+   * - SR-4
+     - A flushed read's UR completion needed the flushed port for its posted
+       stamp and the requester for its credit return, but the descriptor had
+       one source field.
+     - critical
+     - The descriptor has ``stamp_src`` and ``ret_src``.
+     - Ordering message model (make model). RTL flush not built yet.
+   * - SR-5
+     - After long DMA writes emptied the pool, each downstream non-posted
+       class was left at one header, so completions reached about 32% of the
+       upstream rate.
+     - critical
+     - Every port advertises 4 non-posted headers and 2 data credits at
+       link-up, and that is its floor.
+     - Initial advertisement checked at link-up. Writes followed by reads
+       (planned with reads).
