@@ -1,0 +1,104 @@
+# =============================================================================
+# Makefile : lint, test and elaboration of Clarkia-PSW
+# =============================================================================
+
+SHELL          := bash
+.SHELLFLAGS    := -euo pipefail -c
+.DEFAULT_GOAL  := help
+
+# =============================================================================
+# Settings
+# =============================================================================
+
+TOP            := csw_top
+FILE_LIST      := rtl/csw.f
+WAIVERS        := syn/lint_waivers.vlt
+FLOW_DIR       := build/flow
+
+# Shipped builds
+BUILDS         := default minimum
+PARAMS_default :=
+PARAMS_minimum := -GHOTPLUG_EN=0 -GINTX_EN=0
+
+# Test selection, passed to the testbench through the environment
+BUILD          ?=
+TESTS          ?=
+SEED           ?=
+
+# Sources under test, a copy for mutants
+CSW_RTL_DIR    ?= $(CURDIR)/rtl
+
+# A cast to the same width at the default size changes width at the small
+# formal sizes, so slang's useless-cast warning is off.
+VERILATOR_LINT := verilator --lint-only --quiet -Wall --top-module $(TOP)
+SLANG_LINT     := slang -q --top $(TOP) -Wextra -Wno-useless-cast -Werror
+SLANG_DRIVERS  := slang -q --top $(TOP) -DSYNTHESIS \
+                  -Werror=unassigned-variable -Werror=undriven-port -Werror=inferred-latch
+
+LINT_TARGETS   := $(addprefix lint-,$(BUILDS))
+ELAB_TARGETS   := $(addprefix elab-,$(BUILDS))
+
+.PHONY: help lint test elab model mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
+
+help:
+	@echo "targets: lint test elab model mutants clean"
+	@echo "test options: BUILD=\"-GHOTPLUG_EN=0 -GINTX_EN=0\" TESTS=<name>[,<name>] SEED=<n>"
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint: $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint-%:
+	$(VERILATOR_LINT) $(PARAMS_$*) $(WAIVERS) -F $(FILE_LIST)
+	$(SLANG_LINT) $(PARAMS_$*) -F $(FILE_LIST)
+	@echo "lint $*: clean"
+
+# =============================================================================
+# Simulation
+# =============================================================================
+
+# pytest exits 5 when it collects nothing, which fails the target as intended.
+# An empty parametrized list would only be skipped, so it is made an error.
+test:
+	BUILD="$(BUILD)" TESTS="$(TESTS)" SEED="$(SEED)" \
+	CSW_RTL_DIR="$(CSW_RTL_DIR)" PYTHONDONTWRITEBYTECODE=1 \
+	python3 -m pytest dv -q -p no:cacheprovider -o empty_parameter_set_mark=fail_at_collect
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+
+elab: $(ELAB_TARGETS)
+
+# slang finds undriven variables and ports before Yosys sees the netlist,
+# because read_slang ties every undriven bit to x and Yosys then counts it
+# as driven.
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p $(FLOW_DIR)
+	@$(SLANG_DRIVERS) $(PARAMS_$*) -F $(FILE_LIST) \
+	  || { echo "elab $*: undriven signal or latch"; exit 1; }
+	@TMPDIR=/tmp yosys -q -l $(FLOW_DIR)/elab-$*.log \
+	  -p "read_slang -DSYNTHESIS --top $(TOP) $(PARAMS_$*) -F $(FILE_LIST); hierarchy -check -top $(TOP); script syn/elab.ys" \
+	  >/dev/null 2>&1 \
+	  || { sed -n '/Executing CHECK pass/,/^Found and reported/p;/^ERROR/p' $(FLOW_DIR)/elab-$*.log; \
+	       echo "elab $*: failed, log in $(FLOW_DIR)/elab-$*.log"; exit 1; }
+	@echo "elab $*: clean, $$(grep -oE '^ +[0-9]+ +cells$$' $(FLOW_DIR)/elab-$*.log | tail -1 | tr -s ' ' | sed 's/^ //')"
+
+# =============================================================================
+# Ordering models, outside CI
+# =============================================================================
+
+model:
+	bash model/run.sh
+
+# =============================================================================
+# Mutants
+# =============================================================================
+
+mutants:
+	bash mutants/run.sh
+
+clean:
+	rm -rf build

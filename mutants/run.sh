@@ -1,0 +1,143 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : apply each mutant to a copy and run its test
+# =============================================================================
+
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+TABLE=mutants/mutants.tsv
+ENABLED=mutants/enabled.txt
+WORK=build/mutants
+JOBS=${JOBS:-8}
+TIME_LIMIT=${MUTANT_TIME_LIMIT:-900}
+
+# =============================================================================
+# One mutant
+# =============================================================================
+
+run_one() {
+  local id=$1
+  local row unit file line old new class test
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$TABLE")
+  if [[ -z "$row" ]]; then
+    echo "mutants: no row $id in $TABLE" >&2
+    return 1
+  fi
+  IFS=$'\t' read -r _ unit file line old new class test <<<"$row"
+
+  local dir=$WORK/$id
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+
+  local start=$SECONDS
+  local result
+
+  # A line that has moved is followed while its text is unique in the file
+  local found
+  found=$(MUTANT_TEXT="$old" awk -v n="$line" '
+    { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text) }
+    text == ENVIRON["MUTANT_TEXT"] { hits++; last = NR; if (NR == n) here = NR }
+    END { if (here) print here; else if (hits == 1) print last }' "$file")
+
+  if [[ -z "$found" ]]; then
+    result=line-gone
+  else
+    local indent
+    indent=$(sed -n "${found}p" "$file" | sed -E 's/^([ ]*).*/\1/')
+    # The new text goes through the environment, so awk leaves backslashes alone
+    MUTANT_TEXT="$indent$new" awk -v n="$found" 'NR == n { print ENVIRON["MUTANT_TEXT"]; next } 1' \
+      "$file" >"$dir/$file"
+
+    if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module csw_top \
+         -F "$dir/rtl/csw.f" >"$dir/build.log" 2>&1; then
+      result=build-error
+    else
+      # Table entries such as TESTS=name go to the environment, the rest to pytest
+      local -a settings=()
+      local -a arguments=()
+      local token
+      for token in $test; do
+        if [[ "$token" == *=* ]]; then
+          settings+=("$token")
+        else
+          arguments+=("$token")
+        fi
+      done
+
+      local status=0
+      env "${settings[@]}" \
+        CSW_RTL_DIR="$PWD/$dir/rtl" \
+        PYTHONDONTWRITEBYTECODE=1 \
+        timeout -k 30 "$TIME_LIMIT" python3 -m pytest -q -p no:cacheprovider \
+          -o empty_parameter_set_mark=fail_at_collect "${arguments[@]}" \
+        >"$dir/test.log" 2>&1 </dev/null || status=$?
+
+      case $status in
+        0)   result=survived ;;
+        1)   if grep -q '%Error: Exiting due to' "$dir/test.log"; then
+               result=build-error
+             else
+               result=killed
+             fi ;;
+        124) result=time-out ;;
+        *)   result=error ;;
+      esac
+    fi
+  fi
+
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$result" "$((SECONDS - start))" >"$dir/result"
+  printf '%-4s %-12s %-8s %-12s %4ss\n' "$id" "$unit" "$class" "$result" "$((SECONDS - start))"
+}
+
+if [[ "${1:-}" == "--one" ]]; then
+  run_one "$2"
+  exit
+fi
+
+# =============================================================================
+# Selection
+# =============================================================================
+
+if [[ ! -f "$TABLE" ]]; then
+  echo "mutants: $TABLE is missing, draw it with mutants/draw.py" >&2
+  exit 1
+fi
+
+if [[ $# -gt 0 ]]; then
+  ids=("$@")
+else
+  units=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' "$ENABLED" 2>/dev/null || true)
+  mapfile -t ids < <(awk -F'\t' -v units="$units" '
+    BEGIN { n = split(units, list, /[[:space:]]+/); for (i = 1; i <= n; i++) on[list[i]] = 1 }
+    !/^#/ && $1 != "id" && ($2 in on) { print $1 }' "$TABLE")
+fi
+
+total=$(awk -F'\t' '!/^#/ && $1 != "id" && NF' "$TABLE" | wc -l)
+if [[ $total -eq 0 ]]; then
+  echo "mutants: $TABLE holds no rows" >&2
+  exit 1
+fi
+
+if [[ ${#ids[@]} -eq 0 ]]; then
+  echo "mutants: no unit enabled, 0 of $total rows run"
+  exit 0
+fi
+
+# =============================================================================
+# Parallel runs
+# =============================================================================
+
+mkdir -p "$WORK"
+printf '%s\n' "${ids[@]}" | xargs -P "$JOBS" -n 1 bash mutants/run.sh --one || true
+
+results=$WORK/results.tsv
+for id in "${ids[@]}"; do
+  cat "$WORK/$id/result" 2>/dev/null || printf '%s\t-\t-\tnot-run\t0\n' "$id"
+done >"$results"
+
+killed=$(awk -F'\t' '$4 == "killed"' "$results" | wc -l)
+echo "mutants: $killed of ${#ids[@]} killed, $total rows in the table, results in $results"
+awk -F'\t' '$4 != "killed" { print "mutants: " $1 " " $4 }' "$results"
+[[ $killed -eq ${#ids[@]} ]]
