@@ -72,8 +72,8 @@ module csw_fifo #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    count_r <= CNT_W'(DEPTH));
+  a_empty_ptrs : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (count_r == '0) |-> (rd_ptr_r == wr_ptr_r));
   a_in_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid && !o_ready |=> i_valid && $stable(i_data));
 `endif

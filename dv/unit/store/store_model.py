@@ -1,0 +1,306 @@
+# =============================================================================
+# store_model.py : reference model and traffic agents for csw_store
+# =============================================================================
+
+from collections import deque
+from dataclasses import dataclass, field
+
+# -----------------------------------------------------------------------------
+# Constants
+# -----------------------------------------------------------------------------
+PREALLOC   = 3
+CELL_W     = 10
+CELL_BITS  = 256
+CNT_W      = 5
+LINK_BITS  = 25
+RD_LAT     = 2
+MAX_CELLS  = 17
+
+
+def pack_link(next0, next1, last, dw_count):
+    return (next0 << 15) | (next1 << 5) | (int(last) << 4) | dw_count
+
+
+def unpack_link(value):
+    return ((value >> 15) & 0x3FF, (value >> 5) & 0x3FF, (value >> 4) & 1, value & 0xF)
+
+
+def pack(values, width):
+    word = 0
+    for i, v in enumerate(values):
+        word |= (v & ((1 << width) - 1)) << (i * width)
+    return word
+
+
+def unpack(word, width, count):
+    mask = (1 << width) - 1
+    return [(word >> (i * width)) & mask for i in range(count)]
+
+
+class CheckError(AssertionError):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# Store model
+# -----------------------------------------------------------------------------
+class StoreModel:
+    """Cell contents and ownership as seen from the store's ports."""
+
+    def __init__(self, cells, writers):
+        self.cells       = cells
+        self.writers     = writers
+        self.mem         = {}
+        self.owned       = set()
+        self.written     = set()
+        self.discarding  = set()
+        self.errors      = []
+
+    def fail(self, text):
+        self.errors.append(text)
+        if len(self.errors) < 20:
+            raise CheckError(text)
+
+    def write(self, cell, data, link, pop):
+        if pop:
+            if cell in self.owned:
+                self.fail(f"cell {cell} popped while owned")
+            self.owned.add(cell)
+        elif cell not in self.owned:
+            self.fail(f"rewrite of cell {cell} not owned")
+        self.mem[cell] = (data, link)
+        self.written.add(cell)
+
+    def read(self, cell):
+        if cell not in self.written:
+            self.fail(f"read of cell {cell} before its write")
+        return self.mem.get(cell)
+
+    def free(self, cell):
+        if cell not in self.owned:
+            self.fail(f"free of cell {cell} not owned")
+        self.owned.discard(cell)
+        self.written.discard(cell)
+
+    def discard(self, cells):
+        for cell in cells:
+            self.owned.discard(cell)
+            self.written.discard(cell)
+            self.discarding.add(cell)
+
+    def check_prealloc(self, pre_valid, pre_cells):
+        seen = {}
+        for w in range(self.writers):
+            if not pre_valid[w]:
+                continue
+            for cell in pre_cells[w]:
+                if cell >= self.cells:
+                    self.fail(f"writer {w} holds cell {cell} out of range")
+                if cell in self.owned:
+                    self.fail(f"writer {w} holds cell {cell} owned by a chain")
+                if cell in seen:
+                    self.fail(f"cell {cell} held by writers {seen[cell]} and {w}")
+                seen[cell] = w
+                # A discarded cell handed out again has been freed by the engine
+                self.discarding.discard(cell)
+
+    def check_free_count(self, count):
+        high = self.cells - len(self.owned)
+        low  = high - len(self.discarding)
+        if not low <= count <= high:
+            self.fail(f"free count {count} outside {low}..{high}")
+
+
+# -----------------------------------------------------------------------------
+# Chains
+# -----------------------------------------------------------------------------
+@dataclass
+class Chain:
+    n:        int
+    cells:    list = field(default_factory=list)
+    written:  int = 0
+    rewrite:  bool = False
+    head_link: int = 0
+
+
+# -----------------------------------------------------------------------------
+# Writer agent
+# -----------------------------------------------------------------------------
+class Writer:
+    def __init__(self, env, index):
+        self.env       = env
+        self.index     = index
+        self.chains    = 0
+        self.chain     = None
+        self.request   = None
+        self.idle_rate = 0.0
+        self.min_cells = 1
+        self.max_cells = MAX_CELLS
+        self.pops      = 0
+        self.grant_cycles = []
+
+    def start_chain(self):
+        env = self.env
+        if self.chains == 0 or env.rng.random() < self.idle_rate:
+            return
+        n = env.rng.randint(self.min_cells, self.max_cells)
+        if not env.budget_ok(n):
+            return
+        env.reserved += n
+        self.chains -= 1
+        self.chain = Chain(n=n, rewrite=env.rng.random() < env.rewrite_rate)
+
+    def drive(self, pre_valid, pre_cells):
+        if self.request is not None:
+            return self.request
+        if self.chain is None:
+            self.start_chain()
+        chain = self.chain
+        if chain is None or self.env.rng.random() < self.idle_rate:
+            return None
+        rng = self.env.rng
+        data = rng.getrandbits(CELL_BITS)
+        if chain.written < chain.n:
+            if not pre_valid:
+                return None
+            last = chain.written == chain.n - 1
+            link = pack_link(pre_cells[1], pre_cells[2], last, rng.randint(1, 8))
+            self.request = (pre_cells[0], data, link, True)
+        elif chain.rewrite:
+            self.request = (chain.cells[0], data, chain.head_link, False)
+        return self.request
+
+    def granted(self, cycle):
+        self.grant_cycles.append(cycle)
+        cell, data, link, pop = self.request
+        self.request = None
+        self.env.model.write(cell, data, link, pop)
+        chain = self.chain
+        if pop:
+            self.pops += 1
+            self.env.reserved -= 1
+            if chain.written == 0:
+                chain.head_link = link
+            chain.cells.append(cell)
+            chain.written += 1
+            if chain.written < chain.n or chain.rewrite:
+                return
+        else:
+            chain.rewrite = False
+        self.chain = None
+        self.env.hand_off(self.index, chain)
+
+
+# -----------------------------------------------------------------------------
+# Reader agent, reads a chain one cell per cycle through its links
+# -----------------------------------------------------------------------------
+class Reader:
+    def __init__(self, env, index):
+        self.env        = env
+        self.index      = index
+        self.queue      = deque()
+        self.chain      = None
+        self.known      = {}
+        self.next_index = 0
+        self.inflight   = deque()
+        self.returned   = {}
+        self.frees      = deque()
+        self.stall_rate = 0.0
+        self.reads      = 0
+        self.request    = None
+        self.grant_cycles  = []
+        self.return_cycles = []
+
+    def busy(self):
+        return self.chain is not None or self.queue or self.inflight or self.frees \
+            or self.returned
+
+    def drive(self):
+        if self.chain is None and self.queue:
+            self.chain = self.queue.popleft()
+            self.known = {0: self.chain.cells[0]}
+            if self.chain.n > 1:
+                self.known[1] = self.chain.cells[1]
+            self.next_index = 0
+            self.returned[id(self.chain)] = [self.chain, 0]
+        self.request = None
+        chain = self.chain
+        if chain is None or self.env.rng.random() < self.stall_rate:
+            return None
+        if self.next_index in self.known:
+            self.request = self.known[self.next_index]
+        return self.request
+
+    def granted(self, cycle):
+        chain = self.chain
+        cell = self.request
+        self.request = None
+        expect = self.env.model.read(cell)
+        self.inflight.append((cycle + RD_LAT, chain, self.next_index, cell, expect))
+        self.reads += 1
+        self.grant_cycles.append(cycle)
+        self.next_index += 1
+        if self.next_index == chain.n:
+            self.chain = None
+
+    def returned_data(self, cycle, valid, data, link):
+        model = self.env.model
+        if self.inflight and self.inflight[0][0] < cycle:
+            model.fail(f"reader {self.index} missed a return due in cycle {self.inflight[0][0]}")
+        due = self.inflight and self.inflight[0][0] == cycle
+        if valid and not due:
+            model.fail(f"reader {self.index} data in cycle {cycle} with no read due")
+            return
+        if not due:
+            return
+        if not valid:
+            model.fail(f"reader {self.index} no data in cycle {cycle}")
+        _, chain, index, cell, expect = self.inflight.popleft()
+        self.return_cycles.append(cycle)
+        if expect is not None and valid:
+            if data != expect[0]:
+                model.fail(f"reader {self.index} cell {cell} data mismatch")
+            if link != expect[1]:
+                model.fail(f"reader {self.index} cell {cell} link {link:#x} expected {expect[1]:#x}")
+        next0, next1, _, _ = unpack_link(link)
+        for ahead, cell_ahead in ((1, next0), (2, next1)):
+            if index + ahead < chain.n and chain.cells[index + ahead] != cell_ahead:
+                model.fail(f"reader {self.index} link of cell {cell} names {cell_ahead}")
+        if chain is self.chain:
+            self.known.setdefault(index + 1, next0)
+            self.known.setdefault(index + 2, next1)
+        if index > 0:
+            self.frees.append(cell)
+        entry = self.returned[id(chain)]
+        entry[1] += 1
+        if entry[1] == chain.n:
+            self.frees.append(chain.cells[0])
+            del self.returned[id(chain)]
+            self.env.chains_read += 1
+
+    def drive_frees(self):
+        count = min(2, len(self.frees))
+        if count and self.env.rng.random() < self.stall_rate:
+            count = 0
+        return [self.frees.popleft() for _ in range(count)]
+
+
+# -----------------------------------------------------------------------------
+# Discard agent, one per source
+# -----------------------------------------------------------------------------
+class Discarder:
+    def __init__(self, env, index):
+        self.env     = env
+        self.index   = index
+        self.queue   = deque()
+        self.current = None
+
+    def drive(self):
+        if self.current is None and self.queue:
+            self.current = self.queue.popleft()
+        return self.current
+
+    def accepted(self):
+        self.env.model.discard(self.current.cells)
+        self.env.chains_discarded += 1
+        self.current = None

@@ -1,0 +1,301 @@
+# =============================================================================
+# store_tests.py : csw_store unit tests
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.types import Logic
+
+from store_model import (CELL_BITS, CELL_W, CNT_W, LINK_BITS, PREALLOC, CheckError,
+                         Discarder, Reader, StoreModel, Writer, pack, unpack)
+
+
+def value(signal):
+    raw = signal.value
+    return int(raw) if isinstance(raw, Logic) else raw.to_unsigned()
+
+
+# -----------------------------------------------------------------------------
+# Environment
+# -----------------------------------------------------------------------------
+class StoreEnv:
+    def __init__(self, dut):
+        self.dut          = dut
+        self.ports        = int(dut.PORTS.value)
+        self.cells        = int(dut.CELLS.value)
+        self.banks        = int(dut.BANKS.value)
+        self.nw           = self.ports + 1
+        self.held         = self.nw * PREALLOC
+        self.rng          = random.Random(cocotb.RANDOM_SEED)
+        self.model        = StoreModel(self.cells, self.nw)
+        self.writers      = [Writer(self, w) for w in range(self.nw)]
+        self.readers      = [Reader(self, r) for r in range(self.ports)]
+        self.discarders   = [Discarder(self, s) for s in range(self.nw)]
+        self.cycle        = 0
+        self.reserved     = 0
+        self.free_count   = self.cells
+        self.disc_rate    = 0.0
+        self.rewrite_rate = 0.0
+        self.sink         = False
+        self.reader_of    = None
+        self.chains_read  = 0
+        self.chains_discarded = 0
+        self.disc_busy_cycles = 0
+
+    # Cells a new chain may take: every writer's preallocation stays backed
+    def budget_ok(self, n):
+        if self.cells >= 2 * self.held:
+            return self.free_count - self.held - self.reserved >= n
+        # Small stores fill one writer at a time, which then owns one cell
+        return len(self.model.owned) + self.reserved + n <= 1
+
+    def hand_off(self, writer, chain):
+        if self.sink:
+            self.readers[0].frees.extend(chain.cells)
+        elif self.rng.random() < self.disc_rate:
+            self.discarders[writer].queue.append(chain)
+        else:
+            if self.reader_of is not None:
+                reader = self.reader_of(writer)
+            else:
+                reader = self.rng.randrange(self.ports)
+            self.readers[reader].queue.append(chain)
+
+    def idle(self):
+        return all(w.chains == 0 and w.chain is None and w.request is None for w in self.writers) \
+            and not any(r.busy() for r in self.readers) \
+            and not any(d.current or d.queue for d in self.discarders)
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        for name in ("i_wr_req", "i_wr_cell", "i_wr_data", "i_wr_link", "i_wr_pop",
+                     "i_rd_req", "i_rd_cell", "i_free_valid", "i_free_cell",
+                     "i_disc_valid", "i_disc_cell0", "i_disc_cell1", "i_disc_cells"):
+            getattr(dut, name).value = 0
+        dut.i_rst_n.value = 0
+        for _ in range(5):
+            await RisingEdge(dut.i_clk)
+        # Released just after an edge, so the next step is the first cycle
+        dut.i_rst_n.value = 1
+
+    # -------------------------------------------------------------------------
+    # One cycle: observe registered outputs, drive, sample same-cycle grants
+    # -------------------------------------------------------------------------
+    async def step(self):
+        dut   = self.dut
+        model = self.model
+        await FallingEdge(dut.i_clk)
+        self.cycle += 1
+
+        # Observe
+        pre_valid = value(dut.o_pre_valid)
+        pre_cells = unpack(value(dut.o_pre_cell), CELL_W, self.nw * PREALLOC)
+        pre_cells = [pre_cells[w * PREALLOC:(w + 1) * PREALLOC] for w in range(self.nw)]
+        pre_valid = [(pre_valid >> w) & 1 for w in range(self.nw)]
+        self.pre_valid = pre_valid
+        self.free_count = value(dut.o_free_count)
+        model.check_prealloc(pre_valid, pre_cells)
+        model.check_free_count(self.free_count)
+
+        rd_valid = value(dut.o_rd_valid)
+        rd_data  = unpack(value(dut.o_rd_data), CELL_BITS, self.ports)
+        rd_link  = unpack(value(dut.o_rd_link), LINK_BITS, self.ports)
+        for r, reader in enumerate(self.readers):
+            reader.returned_data(self.cycle, (rd_valid >> r) & 1, rd_data[r], rd_link[r])
+
+        # Drive writers
+        wr = [w.drive(pre_valid[i], pre_cells[i]) for i, w in enumerate(self.writers)]
+        dut.i_wr_req.value  = pack([int(x is not None) for x in wr], 1)
+        dut.i_wr_cell.value = pack([x[0] if x else 0 for x in wr], CELL_W)
+        dut.i_wr_data.value = pack([x[1] if x else 0 for x in wr], CELL_BITS)
+        dut.i_wr_link.value = pack([x[2] if x else 0 for x in wr], LINK_BITS)
+        dut.i_wr_pop.value  = pack([int(bool(x and x[3])) for x in wr], 1)
+
+        # Drive readers and their frees
+        rd = [r.drive() for r in self.readers]
+        dut.i_rd_req.value  = pack([int(x is not None) for x in rd], 1)
+        dut.i_rd_cell.value = pack([x if x is not None else 0 for x in rd], CELL_W)
+        frees = [r.drive_frees() for r in self.readers]
+        free_valid = []
+        free_cell  = []
+        for cells in frees:
+            for k in range(2):
+                free_valid.append(int(k < len(cells)))
+                free_cell.append(cells[k] if k < len(cells) else 0)
+        dut.i_free_valid.value = pack(free_valid, 1)
+        dut.i_free_cell.value  = pack(free_cell, CELL_W)
+
+        # Drive discard sources
+        disc = [d.drive() for d in self.discarders]
+        dut.i_disc_valid.value = pack([int(c is not None) for c in disc], 1)
+        dut.i_disc_cell0.value = pack([c.cells[0] if c else 0 for c in disc], CELL_W)
+        dut.i_disc_cell1.value = pack([c.cells[1] if c and c.n > 1 else 0 for c in disc], CELL_W)
+        dut.i_disc_cells.value = pack([c.n if c else 0 for c in disc], CNT_W)
+
+        # Grants of this cycle
+        await ReadOnly()
+        wr_gnt   = value(dut.o_wr_gnt)
+        rd_gnt   = value(dut.o_rd_gnt)
+        ready    = value(dut.o_disc_ready)
+        for i, writer in enumerate(self.writers):
+            if (wr_gnt >> i) & 1:
+                if wr[i] is None:
+                    model.fail(f"writer {i} granted without a request")
+                else:
+                    writer.granted(self.cycle)
+        for r, reader in enumerate(self.readers):
+            if (rd_gnt >> r) & 1:
+                if rd[r] is None:
+                    model.fail(f"reader {r} granted without a request")
+                else:
+                    reader.granted(self.cycle)
+        for cells in frees:
+            for cell in cells:
+                model.free(cell)
+        for s, source in enumerate(self.discarders):
+            if (ready >> s) & 1 and disc[s] is not None:
+                source.accepted()
+
+    async def run(self, limit):
+        start = self.cycle
+        while not self.idle():
+            await self.step()
+            if self.cycle - start > limit:
+                raise CheckError(f"watchdog: traffic not drained in {limit} cycles")
+
+    async def drain(self, cycles=64):
+        for _ in range(cycles):
+            await self.step()
+
+    def check_end(self):
+        model = self.model
+        assert not model.errors, model.errors[:5]
+        assert self.free_count == self.cells, \
+            f"free count {self.free_count} at the end, expected {self.cells}"
+        if self.cells >= 2 * self.held:
+            assert all(self.pre_valid), "a writer is short of cells at the end"
+        model.discarding.clear()
+
+
+def configure(env, chains, idle, stall, disc, rewrite, min_cells=1, max_cells=17):
+    for writer in env.writers:
+        writer.chains    = chains
+        writer.idle_rate = idle
+        writer.min_cells = min_cells
+        writer.max_cells = max_cells
+    for reader in env.readers:
+        reader.stall_rate = stall
+    env.disc_rate    = disc
+    env.rewrite_rate = rewrite
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_first_cycle_and_chain_rate(dut):
+    """Write in the first cycle after reset, then a chain back to back both ways."""
+    env = StoreEnv(dut)
+    await env.reset()
+    writer = env.writers[0]
+    writer.chains    = 1
+    writer.min_cells = 17
+    writer.max_cells = 17
+    env.reader_of = lambda w: 0
+
+    # Writer pops every cycle on an idle store
+    await env.step()
+    assert env.pre_valid[0], "no preallocated cells in the first cycle after reset"
+    assert writer.grant_cycles == [env.cycle], "write in the first cycle after reset not granted"
+    reader = env.readers[0]
+    while reader.chain is None and not reader.queue:
+        await env.step()
+    cycles = writer.grant_cycles
+    assert cycles == list(range(cycles[0], cycles[0] + 17)), f"write grants {cycles}"
+
+    # Reader follows the links at one cell per cycle
+    await env.run(200)
+    cycles = reader.grant_cycles
+    assert cycles == list(range(cycles[0], cycles[0] + 17)), f"read grants {cycles}"
+    returns = reader.return_cycles
+    assert returns == [c + 2 for c in cycles], f"returns {returns}"
+    await env.drain()
+    env.check_end()
+
+
+@cocotb.test()
+async def test_writer_full_rate(dut):
+    """One writer pops a cell every cycle for a long run and is never starved."""
+    env = StoreEnv(dut)
+    await env.reset()
+    env.sink = True
+    writer = env.writers[0]
+    writer.chains    = 40
+    writer.min_cells = 17
+    writer.max_cells = 17
+    await env.run(2000)
+    cycles = writer.grant_cycles
+    assert len(cycles) == 680
+    gaps = [b - a for a, b in zip(cycles, cycles[1:]) if b - a != 1]
+    assert not gaps, f"writer stalled {len(gaps)} times"
+    await env.drain()
+    env.check_end()
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random chains, reads, rewrites and discards with stalls."""
+    env = StoreEnv(dut)
+    await env.reset()
+    configure(env, chains=100, idle=0.3, stall=0.2, disc=0.2, rewrite=0.3)
+    await env.run(20000)
+    await env.drain()
+    env.check_end()
+    dut._log.info("cycles %d, chains read %d, discarded %d",
+                  env.cycle, env.chains_read, env.chains_discarded)
+    assert env.chains_read > 0 and env.chains_discarded > 0
+
+
+@cocotb.test()
+async def test_bank_contention(dut):
+    """Every writer and reader at full rate, so banks are contended."""
+    env = StoreEnv(dut)
+    await env.reset()
+    configure(env, chains=80, idle=0.0, stall=0.0, disc=0.15, rewrite=0.2, min_cells=5)
+    await env.run(20000)
+    await env.drain()
+    env.check_end()
+    total = sum(r.reads for r in env.readers) + sum(w.pops for w in env.writers)
+    dut._log.info("cycles %d, accesses %d, %.2f per cycle",
+                  env.cycle, total, total / env.cycle)
+
+
+@cocotb.test()
+async def test_long_discards(dut):
+    """Only discards, long and short chains from every source."""
+    env = StoreEnv(dut)
+    await env.reset()
+    configure(env, chains=40, idle=0.1, stall=0.0, disc=1.0, rewrite=0.0)
+    await env.run(20000)
+    await env.drain()
+    env.check_end()
+    assert env.chains_discarded == 40 * env.nw
+
+
+@cocotb.test()
+async def test_small_store(dut):
+    """Store too small to back every writer: one-cell chains from writer 0."""
+    env = StoreEnv(dut)
+    await env.reset()
+    configure(env, chains=0, idle=0.2, stall=0.2, disc=0.3, rewrite=0.3, max_cells=1)
+    env.writers[0].chains = 60
+    await env.run(20000)
+    await env.drain()
+    env.check_end()
+    dut._log.info("cycles %d, chains read %d, discarded %d",
+                  env.cycle, env.chains_read, env.chains_discarded)
+    assert env.chains_read > 0 and env.chains_discarded > 0

@@ -1,0 +1,102 @@
+// =============================================================================
+// csw_store_bank.sv : one store bank, arbiter and cell/link RAMs
+// =============================================================================
+
+module csw_store_bank
+  import csw_pkg::*;
+#(
+  parameter int  REQS    = 12,
+  parameter int  WRITERS = 6,
+  parameter int  ROWS    = 256,
+  localparam int ROW_W   = $clog2(ROWS)
+) (
+  input  logic                              i_clk,
+  input  logic                              i_rst_n,
+
+  input  logic [REQS-1:0]                   i_req,
+  input  logic [REQS-1:0][ROW_W-1:0]        i_row,
+  input  logic [WRITERS-1:0][CELL_BITS-1:0] i_wr_data,
+  input  link_t [WRITERS-1:0]               i_wr_link,
+  output logic [REQS-1:0]                   o_gnt,
+
+  output logic [CELL_BITS-1:0]              o_rd_data,
+  output link_t                             o_rd_link
+);
+
+  // ===========================================================================
+  // Arbitration
+  // ===========================================================================
+  csw_rr_arb #(
+    .N (REQS)
+  ) u_arb (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_req     (i_req),
+    .i_advance (1'b1),
+    .o_gnt     (o_gnt)
+  );
+
+  // ===========================================================================
+  // Access mux
+  // ===========================================================================
+  logic                 ram_ce;
+  logic                 ram_we;
+  logic [ROW_W-1:0]     ram_addr;
+  logic [CELL_BITS-1:0] ram_wdata;
+  link_t                ram_wlink;
+
+  assign ram_ce = |o_gnt;
+  assign ram_we = |o_gnt[WRITERS-1:0];
+
+  // One-hot AND-OR keeps the grant to macro pin path shallow
+  always_comb begin
+    ram_addr  = '0;
+    ram_wdata = '0;
+    ram_wlink = '0;
+    for (int i = 0; i < REQS; i++) begin
+      ram_addr = ram_addr | ({ROW_W{o_gnt[i]}} & i_row[i]);
+    end
+    for (int w = 0; w < WRITERS; w++) begin
+      ram_wdata = ram_wdata | ({CELL_BITS{o_gnt[w]}} & i_wr_data[w]);
+      ram_wlink = ram_wlink | ({LINK_BITS{o_gnt[w]}} & i_wr_link[w]);
+    end
+  end
+
+  // ===========================================================================
+  // Cell and link RAMs
+  // ===========================================================================
+  csw_ram_sp #(
+    .DEPTH (ROWS),
+    .WIDTH (CELL_BITS)
+  ) u_cell_ram (
+    .i_clk   (i_clk),
+    .i_ce    (ram_ce),
+    .i_we    (ram_we),
+    .i_addr  (ram_addr),
+    .i_wdata (ram_wdata),
+    .o_rdata (o_rd_data)
+  );
+
+  csw_ram_sp #(
+    .DEPTH (ROWS),
+    .WIDTH (LINK_BITS)
+  ) u_link_ram (
+    .i_clk   (i_clk),
+    .i_ce    (ram_ce),
+    .i_we    (ram_we),
+    .i_addr  (ram_addr),
+    .i_wdata (ram_wlink),
+    .o_rdata (o_rd_link)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_one_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(o_gnt));
+  a_no_idle_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    |i_req |-> ram_ce);
+`endif
+
+endmodule
