@@ -4,6 +4,7 @@
 
 module csw_ingress
   import csw_pkg::*;
+  import csw_ingress_pkg::*;
 #(
   parameter int PORT_ID = 0,
   parameter int BEAT_DW = UP_DW
@@ -30,7 +31,7 @@ module csw_ingress
   output logic [NUM_CLS-1:0][DCRED_W-1:0]        o_cr_data,
   output logic                                   o_ret_valid,
   output logic [1:0]                             o_ret_cls,
-  output logic [TLP_DCRED_W-1:0]                 o_ret_data,
+  output logic [LEN_DCRED_W-1:0]                 o_ret_data,
 
   // Cell writer
   input  logic [PREALLOC-1:0][CELL_W-1:0]        i_pre_cell,
@@ -63,5 +64,667 @@ module csw_ingress
 
   output ing_evt_t                               o_evt
 );
+
+  localparam int HALVES    = CELL_DW / BEAT_DW;
+  localparam int CNT_MAX   = 2 ** CELL_CNT_W - 1;
+  localparam int DW_MAX    = 2 ** LEN_W - 1;
+  localparam int UR_DWORDS = 3;
+
+  // ===========================================================================
+  // Declarations
+  // ===========================================================================
+  logic                     port_up;
+  logic                     rx_fire;
+  logic [3:0]               beat_dw;
+
+  // Beat stage
+  logic                     p1_valid_r;
+  logic                     p1_sop_r;
+  logic                     p1_eop_r;
+  logic [3:0]               p1_dw_r;
+  logic                     p1_cell_r;
+  logic [WB_W-1:0]          p1_entry_r;
+  logic [HDR_BITS-1:0]      hdr_r;
+  logic                     phase_r;
+  logic                     p1_stall;
+  logic                     p1_go;
+  logic                     parse;
+
+  // TLP being received
+  logic                     cur_open_r;
+  logic [SLOT_W-1:0]        cur_slot_r;
+  logic                     cur_keep_r;
+  logic [CELL_CNT_W-1:0]    cur_cells_r;
+  logic [CELL_CNT_W-1:0]    cur_cell_lim_r;
+  logic [LEN_W-1:0]         cur_dw_r;
+  logic [LEN_W-1:0]         cur_implied_r;
+
+  // Decode
+  hdr_info_t                info;
+  logic [NEED_W-1:0]        need;
+  logic [LEN_W-1:0]         implied_dw;
+  logic                     convert;
+  logic                     route_valid;
+  logic [SLOT_W-1:0]        route_slot;
+  route_t                   route;
+
+  // Credits
+  logic [NUM_CLS-1:0][HCRED_W-1:0] cr_hdr_r;
+  logic [NUM_CLS-1:0][DCRED_W-1:0] cr_data_r;
+  logic [NUM_CLS-1:0][HCRED_W-1:0] avail_hdr_r;
+  logic [NUM_CLS-1:0][DCRED_W-1:0] avail_data_r;
+  logic                     credit_ok;
+  logic                     consume;
+  logic                     overflow;
+
+  // Slots
+  logic [SLOT_W-1:0]        alloc_ptr_r;
+  logic [SLOT_W-1:0]        free_ptr_r;
+  logic [SLOT_W:0]          slot_count_r;
+  hdr_info_t                sl_info_r      [SLOTS];
+  route_t                   sl_route_r     [SLOTS];
+  logic [CELL_W-1:0]        sl_cell0_r     [SLOTS];
+  logic [CELL_W-1:0]        sl_cell1_r     [SLOTS];
+  logic [CELL_W-1:0]        sl_cell2_r     [SLOTS];
+  logic [CELL_CNT_W-1:0]    sl_cells_r     [SLOTS];
+  logic [CELL_CNT_W-1:0]    sl_pending_r   [SLOTS];
+  logic [SLOTS-1:0]         sl_routed_r;
+  logic [SLOTS-1:0]         sl_ended_r;
+  logic [SLOTS-1:0]         sl_len_err_r;
+  logic [SLOTS-1:0]         sl_abandon_r;
+  logic [SLOTS-1:0]         sl_overflow_r;
+  logic [SLOTS-1:0]         sl_barrier_r;
+  logic                     barrier_r;
+
+  // Cell buffer
+  logic [WB_W-1:0]          wb_tail;
+  logic [WB_W-1:0]          wb_count;
+  logic                     cell_end;
+  logic                     resolve;
+  logic                     keep_cell;
+  logic                     cell_first;
+  logic [SLOT_W-1:0]        slot_now;
+  logic                     app_gnt;
+  logic [SLOT_W-1:0]        app_slot;
+  logic                     app_first;
+  logic                     rw_gnt;
+
+  // Output stage
+  logic                     take;
+  logic                     d4_valid_r;
+  logic                     d4_enq_r;
+  logic                     d4_cfg_r;
+  logic                     d4_rw_r;
+  logic                     d4_disc_r;
+  logic                     d4_ret_r;
+  logic                     d4_barrier_r;
+  logic                     d4_done;
+  logic [PORT_W-1:0]        d4_port_r;
+  logic [1:0]               d4_cls_r;
+  desc_t                    d4_desc_r;
+  logic [LEN_DCRED_W-1:0]   d4_ret_data_r;
+  cfg_req_t                 d4_cfg_req_r;
+  logic [UR_DWORDS*32-1:0]  d4_ur_hdr_r;
+  logic [CELL_W-1:0]        d4_disc_cell0_r;
+  logic [CELL_W-1:0]        d4_disc_cell1_r;
+  logic [CELL_CNT_W-1:0]    d4_disc_cells_r;
+  ing_evt_t                 evt_r;
+
+  assign port_up = i_port_up[PORT_ID];
+
+  function automatic logic [3:0] count_dwords(input logic [BEAT_DW-1:0] dwen);
+    logic [3:0] count;
+    count = '0;
+    for (int i = 0; i < BEAT_DW; i++) begin
+      count = count + 4'(dwen[i]);
+    end
+    return count;
+  endfunction
+
+  // ===========================================================================
+  // Stream intake
+  // ===========================================================================
+  // A beat is written into the cell buffer as it is transferred, and resolved
+  // (kept or skipped) one cycle later when its TLP's header has been checked.
+  assign p1_stall   = p1_valid_r && p1_sop_r && (barrier_r || (slot_count_r == (SLOT_W + 1)'(SLOTS)));
+  assign o_rx_ready = i_rst_n && port_up && !p1_stall && (wb_count != WB_W'(WB_DEPTH));
+  assign rx_fire    = i_rx_valid && o_rx_ready;
+  assign beat_dw    = count_dwords(i_rx_dwen);
+  assign cell_end   = (HALVES == 1) || i_rx_eop || phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r    <= 1'b0;
+      p1_valid_r <= 1'b0;
+    end else begin
+      if (!port_up) begin
+        phase_r <= 1'b0;
+      end else if (rx_fire) begin
+        phase_r <= (HALVES > 1) && !cell_end;
+      end
+      p1_valid_r <= rx_fire || p1_stall;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rx_fire) begin
+      p1_sop_r   <= i_rx_sop;
+      p1_eop_r   <= i_rx_eop;
+      p1_dw_r    <= beat_dw;
+      p1_cell_r  <= cell_end;
+      p1_entry_r <= wb_tail;
+    end
+    if (rx_fire && i_rx_sop) begin
+      hdr_r <= HDR_BITS'(i_rx_data);
+    end
+  end
+
+  assign p1_go = p1_valid_r && !p1_stall;
+  assign parse = p1_go && p1_sop_r;
+
+  // ===========================================================================
+  // Header decode and routing
+  // ===========================================================================
+  csw_ingress_decode #(
+    .PORT_ID (PORT_ID)
+  ) u_decode (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_parse       (parse),
+    .i_slot        (alloc_ptr_r),
+    .i_hdr         (hdr_r),
+    .i_bridge_cfg  (i_bridge_cfg),
+    .i_port_up     (i_port_up),
+    .o_info        (info),
+    .o_need        (need),
+    .o_implied_dw  (implied_dw),
+    .o_convert     (convert),
+    .o_route_valid (route_valid),
+    .o_route_slot  (route_slot),
+    .o_route       (route)
+  );
+
+  // ===========================================================================
+  // Receive credits
+  // ===========================================================================
+  // Availability is registered against the limit one cycle old, which is safe
+  // because a limit only grows and the partner needs an UpdateFC to use it.
+  assign credit_ok = (avail_hdr_r[info.cls] != '0)
+                     && (DCRED_W'(need) <= avail_data_r[info.cls]);
+  assign consume   = parse && port_up && info.known && credit_ok;
+  assign overflow  = parse && port_up && info.known && !credit_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cr_hdr_r     <= '0;
+      cr_data_r    <= '0;
+      avail_hdr_r  <= '0;
+      avail_data_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLS; c++) begin
+        if (!port_up) begin
+          cr_hdr_r[c]     <= '0;
+          cr_data_r[c]    <= '0;
+          avail_hdr_r[c]  <= i_cl_hdr[c];
+          avail_data_r[c] <= i_cl_data[c];
+        end else if (consume && (info.cls == 2'(c))) begin
+          cr_hdr_r[c]     <= cr_hdr_r[c] + 1'b1;
+          cr_data_r[c]    <= cr_data_r[c] + DCRED_W'(info.credits);
+          avail_hdr_r[c]  <= i_cl_hdr[c] - cr_hdr_r[c] - 1'b1;
+          avail_data_r[c] <= i_cl_data[c] - cr_data_r[c] - DCRED_W'(info.credits);
+        end else begin
+          avail_hdr_r[c]  <= i_cl_hdr[c] - cr_hdr_r[c];
+          avail_data_r[c] <= i_cl_data[c] - cr_data_r[c];
+        end
+      end
+    end
+  end
+
+  assign o_cr_hdr  = cr_hdr_r;
+  assign o_cr_data = cr_data_r;
+
+  // ===========================================================================
+  // Beat resolve and TLP tracking
+  // ===========================================================================
+  logic                  tlp_live;
+  logic                  keep_tlp;
+  logic [CELL_CNT_W-1:0] cell_idx;
+  logic [CELL_CNT_W-1:0] cell_lim;
+  logic [CELL_CNT_W-1:0] implied_cells;
+  logic [LEN_W:0]        dw_sum;
+  logic [LEN_W-1:0]      dw_now;
+  logic [LEN_W-1:0]      implied_now;
+  logic                  end_now;
+  logic                  len_err;
+  logic                  open_after;
+  logic                  abandon;
+
+  assign implied_cells = CELL_CNT_W'((implied_dw + LEN_W'(CELL_DW - 1)) >> 3);
+  assign tlp_live      = parse || cur_open_r;
+  assign slot_now      = parse ? alloc_ptr_r : cur_slot_r;
+  assign keep_tlp      = parse ? (consume && !info.bad) : cur_keep_r;
+  assign cell_idx      = parse ? '0 : cur_cells_r;
+  assign cell_lim      = parse ? implied_cells : cur_cell_lim_r;
+  assign keep_cell     = tlp_live && keep_tlp && (cell_idx < cell_lim);
+  assign cell_first    = (cell_idx == '0);
+  assign resolve       = p1_go && p1_cell_r;
+  assign dw_sum        = (parse ? (LEN_W + 1)'(0) : {1'b0, cur_dw_r}) + (LEN_W + 1)'(p1_dw_r);
+  assign dw_now        = dw_sum[LEN_W] ? LEN_W'(DW_MAX) : dw_sum[LEN_W-1:0];
+  assign implied_now   = parse ? implied_dw : cur_implied_r;
+  assign end_now       = p1_go && tlp_live && p1_eop_r;
+  assign len_err       = (dw_now != implied_now);
+  assign open_after    = p1_go ? (tlp_live && !p1_eop_r) : cur_open_r;
+  assign abandon       = !port_up && (parse || open_after);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cur_open_r <= 1'b0;
+    end else begin
+      cur_open_r <= open_after && !abandon;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (parse) begin
+      cur_slot_r     <= alloc_ptr_r;
+      cur_keep_r     <= consume && !info.bad;
+      cur_cell_lim_r <= implied_cells;
+      cur_implied_r  <= implied_dw;
+    end
+    if (p1_go) begin
+      cur_dw_r <= dw_now;
+      if (resolve && (cell_idx != CELL_CNT_W'(CNT_MAX))) begin
+        cur_cells_r <= cell_idx + 1'b1;
+      end else begin
+        cur_cells_r <= cell_idx;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Cell buffer and write port
+  // ===========================================================================
+  csw_ingress_wbuf #(
+    .BEAT_DW (BEAT_DW)
+  ) u_wbuf (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_fill            (rx_fire),
+    .i_fill_half       (phase_r),
+    .i_fill_data       (i_rx_data),
+    .i_push            (rx_fire && cell_end),
+    .i_push_last       (i_rx_eop),
+    .i_push_dw_count   (phase_r ? 4'(BEAT_DW) + beat_dw : beat_dw),
+    .o_tail            (wb_tail),
+    .o_count           (wb_count),
+    .i_resolve         (resolve),
+    .i_resolve_entry   (p1_entry_r),
+    .i_resolve_skip    (!keep_cell),
+    .i_resolve_first   (cell_first),
+    .i_resolve_slot    (slot_now),
+    .i_resolve_convert (parse && convert),
+    .i_rw_req          (d4_valid_r && d4_rw_r),
+    .i_rw_cell         (d4_desc_r.cell0),
+    .i_rw_data         (CELL_BITS'(d4_ur_hdr_r)),
+    .i_rw_link         ('{next0: '0, next1: '0, last: 1'b1, dw_count: 4'(UR_DWORDS)}),
+    .o_rw_gnt          (rw_gnt),
+    .o_app_gnt         (app_gnt),
+    .o_app_slot        (app_slot),
+    .o_app_first       (app_first),
+    .i_pre_cell        (i_pre_cell),
+    .i_pre_valid       (i_pre_valid),
+    .o_wr_req          (o_wr_req),
+    .o_wr_cell         (o_wr_cell),
+    .o_wr_data         (o_wr_data),
+    .o_wr_link         (o_wr_link),
+    .o_wr_pop          (o_wr_pop),
+    .i_wr_gnt          (i_wr_gnt)
+  );
+
+  // ===========================================================================
+  // Slot table
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_ptr_r   <= '0;
+      free_ptr_r    <= '0;
+      slot_count_r  <= '0;
+      barrier_r     <= 1'b0;
+      sl_routed_r   <= '0;
+      sl_ended_r    <= '0;
+      sl_len_err_r  <= '0;
+      sl_abandon_r  <= '0;
+      sl_overflow_r <= '0;
+      sl_barrier_r  <= '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        sl_cells_r[s]   <= '0;
+        sl_pending_r[s] <= '0;
+      end
+    end else begin
+      if (parse) begin
+        alloc_ptr_r <= alloc_ptr_r + 1'b1;
+      end
+      if (take) begin
+        free_ptr_r <= free_ptr_r + 1'b1;
+      end
+      slot_count_r <= slot_count_r + (SLOT_W + 1)'(parse) - (SLOT_W + 1)'(take);
+
+      if (parse && (PORT_ID == 0) && info.cfg_write) begin
+        barrier_r <= 1'b1;
+      end else if (d4_valid_r && d4_done && d4_barrier_r) begin
+        barrier_r <= 1'b0;
+      end
+
+      for (int s = 0; s < SLOTS; s++) begin
+        if (parse && (alloc_ptr_r == SLOT_W'(s))) begin
+          sl_routed_r[s]   <= 1'b0;
+          sl_overflow_r[s] <= overflow;
+          sl_barrier_r[s]  <= (PORT_ID == 0) && info.cfg_write;
+          sl_cells_r[s]    <= '0;
+          sl_pending_r[s]  <= CELL_CNT_W'(resolve && keep_cell);
+          sl_ended_r[s]    <= end_now || abandon;
+          sl_len_err_r[s]  <= end_now && len_err;
+          sl_abandon_r[s]  <= abandon;
+        end else begin
+          sl_pending_r[s] <= sl_pending_r[s]
+                             + CELL_CNT_W'(resolve && keep_cell && (slot_now == SLOT_W'(s)))
+                             - CELL_CNT_W'(app_gnt && (app_slot == SLOT_W'(s)));
+          if (app_gnt && (app_slot == SLOT_W'(s))) begin
+            sl_cells_r[s] <= sl_cells_r[s] + 1'b1;
+          end
+          if ((end_now || abandon) && (slot_now == SLOT_W'(s))) begin
+            sl_ended_r[s]   <= 1'b1;
+            sl_len_err_r[s] <= end_now && len_err;
+            sl_abandon_r[s] <= abandon;
+          end
+          if (route_valid && (route_slot == SLOT_W'(s))) begin
+            sl_routed_r[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Slot contents need no reset, they are read only once the slot is complete
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < SLOTS; s++) begin
+      if (parse && (alloc_ptr_r == SLOT_W'(s))) begin
+        sl_info_r[s] <= info;
+      end
+      if (route_valid && (route_slot == SLOT_W'(s))) begin
+        sl_route_r[s] <= route;
+      end
+      if (app_gnt && app_first && (app_slot == SLOT_W'(s))) begin
+        sl_cell0_r[s] <= i_pre_cell[0];
+        sl_cell1_r[s] <= i_pre_cell[1];
+        sl_cell2_r[s] <= i_pre_cell[2];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decision
+  // ===========================================================================
+  hdr_info_t             head;
+  route_t                head_route;
+  logic                  head_routed;
+  logic                  complete;
+  logic [CELL_CNT_W-1:0] head_cells;
+  logic                  is_fwd;
+  logic                  is_local;
+  logic                  is_ur_cpl;
+  logic                  is_drop;
+  logic                  ret_due;
+  ing_evt_t              evt_nxt;
+
+  assign head        = sl_info_r[free_ptr_r];
+  assign head_cells  = sl_cells_r[free_ptr_r];
+  assign head_routed = sl_routed_r[free_ptr_r] || (route_valid && (route_slot == free_ptr_r));
+  assign head_route  = sl_routed_r[free_ptr_r] ? sl_route_r[free_ptr_r] : route;
+  assign complete    = (slot_count_r != '0) && sl_ended_r[free_ptr_r]
+                       && (sl_pending_r[free_ptr_r] == '0) && head_routed;
+  assign take        = complete && (!d4_valid_r || d4_done);
+
+  always_comb begin
+    is_fwd    = 1'b0;
+    is_local  = 1'b0;
+    is_ur_cpl = 1'b0;
+    is_drop   = 1'b0;
+    ret_due   = 1'b0;
+    evt_nxt   = '0;
+    if (sl_abandon_r[free_ptr_r]) begin
+      is_drop = 1'b1;
+    end else if (sl_overflow_r[free_ptr_r]) begin
+      is_drop          = 1'b1;
+      evt_nxt.overflow = 1'b1;
+    end else if (head.bad || sl_len_err_r[free_ptr_r]) begin
+      is_drop           = 1'b1;
+      ret_due           = head.known;
+      evt_nxt.malformed = 1'b1;
+    end else begin
+      case (head_route.outcome)
+        RT_FWD: begin
+          is_fwd           = 1'b1;
+          evt_nxt.poisoned = head.ep;
+        end
+        RT_LOCAL: begin
+          is_local = 1'b1;
+        end
+        RT_UNSUP: begin
+          if (head.cls == CLS_NP) begin
+            is_ur_cpl     = 1'b1;
+            evt_nxt.ur_np = 1'b1;
+          end else begin
+            is_drop            = 1'b1;
+            ret_due            = 1'b1;
+            evt_nxt.ur_posted  = (head.cls == CLS_P);
+            evt_nxt.cpl_drop   = (head.cls == CLS_CPL);
+          end
+        end
+        default: begin
+          is_drop = 1'b1;
+          ret_due = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // UR completion header in stream byte order
+  logic [UR_DWORDS*32-1:0] ur_hdr;
+
+  always_comb begin
+    ur_hdr[31:0]  = {8'h00,
+                     {2'b00, head.attr[1:0], 4'b0000},
+                     {head.tag9, head.tc, head.tag8, head.attr[2], 2'b00},
+                     {FMT_3DW, TYPE_CPL}};
+    ur_hdr[63:32] = {8'h00, {CPL_UR, 5'b00000}, head.cpl_id[7:0], head.cpl_id[15:8]};
+    ur_hdr[95:64] = {8'h00, head.tag, head.req_id[7:0], head.req_id[15:8]};
+  end
+
+  // ===========================================================================
+  // Output stage
+  // ===========================================================================
+  logic enq_fire;
+  logic cfg_fire;
+  logic disc_fire;
+  logic ret_fire;
+
+  assign o_enq_valid  = d4_valid_r && d4_enq_r && !d4_rw_r;
+  assign o_enq_port   = d4_port_r;
+  assign o_enq_cls    = d4_cls_r;
+  assign o_enq_desc   = d4_desc_r;
+  assign o_disc_valid = d4_valid_r && d4_disc_r;
+  assign o_disc_cell0 = d4_disc_cell0_r;
+  assign o_disc_cell1 = d4_disc_cell1_r;
+  assign o_disc_cells = d4_disc_cells_r;
+  assign o_ret_valid  = d4_valid_r && d4_ret_r && !d4_disc_r;
+  assign o_ret_cls    = d4_desc_r.ret_cls;
+  assign o_ret_data   = d4_ret_data_r;
+  assign o_evt        = evt_r;
+
+  assign enq_fire  = o_enq_valid && i_enq_ready;
+  assign cfg_fire  = o_cfg_valid && i_cfg_ready;
+  assign disc_fire = o_disc_valid && i_disc_ready;
+  assign ret_fire  = o_ret_valid;
+  assign d4_done   = (!d4_enq_r || enq_fire) && (!d4_cfg_r || cfg_fire) && !d4_disc_r
+                     && (!d4_ret_r || ret_fire);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      d4_valid_r   <= 1'b0;
+      d4_enq_r     <= 1'b0;
+      d4_cfg_r     <= 1'b0;
+      d4_rw_r      <= 1'b0;
+      d4_disc_r    <= 1'b0;
+      d4_ret_r     <= 1'b0;
+      d4_barrier_r <= 1'b0;
+      evt_r        <= '0;
+    end else begin
+      evt_r <= take ? evt_nxt : '0;
+      if (take) begin
+        d4_valid_r   <= 1'b1;
+        d4_enq_r     <= is_fwd || is_ur_cpl;
+        d4_cfg_r     <= is_local;
+        d4_rw_r      <= is_ur_cpl;
+        d4_disc_r    <= (is_drop && (head_cells != '0)) || (is_ur_cpl && (head_cells > 1));
+        d4_ret_r     <= ret_due;
+        d4_barrier_r <= sl_barrier_r[free_ptr_r];
+      end else begin
+        if (d4_done) begin
+          d4_valid_r <= 1'b0;
+        end
+        if (enq_fire) begin
+          d4_enq_r <= 1'b0;
+        end
+        if (cfg_fire) begin
+          d4_cfg_r <= 1'b0;
+        end
+        if (rw_gnt) begin
+          d4_rw_r <= 1'b0;
+        end
+        if (disc_fire) begin
+          d4_disc_r <= 1'b0;
+        end
+        if (ret_fire) begin
+          d4_ret_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      d4_port_r             <= is_fwd ? head_route.port : PORT_W'(PORT_ID);
+      d4_cls_r              <= is_fwd ? head.cls : CLS_CPL;
+      d4_desc_r.cell0       <= sl_cell0_r[free_ptr_r];
+      d4_desc_r.cell1       <= sl_cell1_r[free_ptr_r];
+      d4_desc_r.dwords      <= is_fwd ? head.dwords : TLP_DW_W'(UR_DWORDS);
+      d4_desc_r.tx_data     <= is_fwd ? TLP_DCRED_W'(head.credits) : '0;
+      d4_desc_r.ro          <= is_fwd ? ((head.cls == CLS_CPL) && head.attr[1]) : head.attr[1];
+      d4_desc_r.stamp_src   <= SRC_W'(PORT_ID);
+      d4_desc_r.stamp       <= '0;
+      d4_desc_r.ret_src     <= SRC_W'(PORT_ID);
+      d4_desc_r.ret_cls     <= head.cls;
+      d4_desc_r.ret_data    <= TLP_DCRED_W'(head.credits);
+      d4_ret_data_r         <= head.credits;
+      d4_ur_hdr_r           <= ur_hdr;
+      if (is_ur_cpl) begin
+        d4_disc_cell0_r <= sl_cell1_r[free_ptr_r];
+        d4_disc_cell1_r <= sl_cell2_r[free_ptr_r];
+        d4_disc_cells_r <= head_cells - 1'b1;
+      end else begin
+        d4_disc_cell0_r <= sl_cell0_r[free_ptr_r];
+        d4_disc_cell1_r <= sl_cell1_r[free_ptr_r];
+        d4_disc_cells_r <= head_cells;
+      end
+      d4_cfg_req_r.head_cell <= sl_cell0_r[free_ptr_r];
+      d4_cfg_req_r.type1     <= head.type1;
+      d4_cfg_req_r.bus       <= head.bus;
+      d4_cfg_req_r.dev       <= head.dev;
+      d4_cfg_req_r.func      <= head.func;
+      d4_cfg_req_r.reg_num   <= head.reg_num;
+      d4_cfg_req_r.first_be  <= head.first_be;
+      d4_cfg_req_r.write     <= head.cfg_write;
+      d4_cfg_req_r.wdata     <= head.wdata;
+      d4_cfg_req_r.req_id    <= head.req_id;
+      d4_cfg_req_r.tag       <= head.tag;
+      d4_cfg_req_r.tc        <= head.tc;
+      d4_cfg_req_r.attr      <= head.attr;
+      d4_cfg_req_r.req_data  <= TLP_DCRED_W'(head.credits);
+    end
+  end
+
+  // Configuration requests leave port 0 only
+  if (PORT_ID == 0) begin : g_cfg
+    assign o_cfg_valid = d4_valid_r && d4_cfg_r;
+    assign o_cfg_req   = d4_cfg_req_r;
+  end else begin : g_no_cfg
+    logic unused_cfg;
+    assign o_cfg_valid = 1'b0;
+    assign o_cfg_req   = '0;
+    assign unused_cfg  = i_cfg_ready ^ (^d4_cfg_req_r);
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // Stream contract from the link layer
+  a_rx_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n || !port_up)
+    i_rx_valid && !o_rx_ready |=> i_rx_valid && $stable(i_rx_data) && $stable(i_rx_dwen)
+                                 && $stable(i_rx_sop) && $stable(i_rx_eop));
+  a_rx_dwen : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rx_valid |-> (i_rx_dwen != '0) && ((i_rx_dwen & (i_rx_dwen + 1'b1)) == '0)
+                   && (i_rx_eop || (&i_rx_dwen)));
+  logic expect_sop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !port_up) begin
+      expect_sop_r <= 1'b1;
+    end else if (rx_fire) begin
+      expect_sop_r <= i_rx_eop;
+    end
+  end
+
+  a_rx_framing : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rx_fire |-> i_rx_sop == expect_sop_r);
+
+  // Own handshakes
+  a_rx_ready_down : assert property (@(posedge i_clk)
+    !i_rst_n || !port_up |-> !o_rx_ready);
+  a_enq_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(o_enq_desc) && $stable(o_enq_port)
+                                   && $stable(o_enq_cls));
+  a_cfg_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cfg_valid && !i_cfg_ready |=> o_cfg_valid && $stable(o_cfg_req));
+  a_disc_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_disc_valid && !i_disc_ready |=> o_disc_valid && $stable(o_disc_cell0)
+                                     && $stable(o_disc_cell1) && $stable(o_disc_cells));
+  a_wr_not_after_decision : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take |-> sl_pending_r[free_ptr_r] == '0);
+  a_enq_after_rewrite : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_enq_valid |-> !d4_rw_r);
+  a_cells_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take |-> head_cells <= CELL_CNT_W'(MAX_CELLS));
+  a_cells_implied : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    resolve && keep_cell |-> cell_idx < CELL_CNT_W'(MAX_CELLS));
+  a_disc_has_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_disc_valid |-> o_disc_cells != '0);
+  a_overflow_no_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && sl_overflow_r[free_ptr_r] |-> head_cells == '0);
+  a_credit_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    consume |-> (avail_hdr_r[info.cls] >= 8'd1)
+                && (DCRED_W'(info.credits) <= avail_data_r[info.cls]));
+  a_slot_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_count_r <= (SLOT_W + 1)'(SLOTS));
+  a_no_alloc_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    parse |-> slot_count_r < (SLOT_W + 1)'(SLOTS));
+  a_fwd_has_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && (is_fwd || is_local || is_ur_cpl) |-> head_cells != '0);
+  a_fwd_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && is_fwd |-> head.credits <= LEN_DCRED_W'(32));
+  a_evt_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(o_evt));
+`endif
 
 endmodule

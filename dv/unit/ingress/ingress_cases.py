@@ -1,0 +1,402 @@
+# =============================================================================
+# ingress_cases.py : csw_ingress smoke tests against a fake store and queue
+# =============================================================================
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+from cocotbext.pcie.core.tlp import CplStatus, Tlp, TlpType
+from cocotbext.pcie.core.utils import PcieId
+
+from unit_run import BRIDGE_CFG, CFG_REQ, DESC, LINK, pack, unpack
+
+# -----------------------------------------------------------------------------
+# Figures from the specification
+# -----------------------------------------------------------------------------
+PORTS      = 5
+P, NP, CPL = 0, 1, 2
+CELL_DW    = 8
+EVT_BITS   = ["poisoned", "cpl_drop", "ur_posted", "ur_np", "overflow", "malformed"]   # lsb first
+UP_BUS     = 0x10
+INT_BUS    = 0x11
+
+
+def bridge_cfgs() -> list[dict]:
+    """Upstream bus 0x10, internal bus 0x11, port k owns buses 0x20*k to 0x20*k+0x0f."""
+    cfgs = [dict(io_en=1, mem_en=1, bus_master=1, pri_bus=UP_BUS, sec_bus=INT_BUS, sub_bus=0x9f,
+                 mem_base=0x800, mem_limit=0x8ff, pref_base=0x100000, pref_limit=0x1000ff,
+                 io_base=0x1, io_limit=0x4, mps=0b010)]
+    for k in range(1, PORTS):
+        cfgs.append(dict(io_en=1, mem_en=1, bus_master=1, pri_bus=INT_BUS, sec_bus=0x20 * k,
+                         sub_bus=0x20 * k + 0x0f,
+                         mem_base=0x800 + 0x10 * k, mem_limit=0x80f + 0x10 * k,
+                         pref_base=0x100000 + 0x10 * k, pref_limit=0x10000f + 0x10 * k,
+                         io_base=k, io_limit=k, mps=0b010))
+    return cfgs
+
+
+def mem_addr(k: int) -> int:
+    return (0x800 + 0x10 * k) << 20
+
+
+class IngressEnv:
+    def __init__(self, dut):
+        self.dut = dut
+        self.port = int(dut.PORT_ID.value)
+        self.beat_dw = int(dut.BEAT_DW.value)
+        self.rng = random.Random(7 + self.port)
+        self.cfgs = bridge_cfgs()
+        self.cl = [[200, 2000] for _ in range(3)]
+        self.cr = [[0, 0] for _ in range(3)]
+        self.next_cell = 0
+        self.pre = [self.alloc() for _ in range(3)]
+        self.cells = {}
+        self.enq = []
+        self.disc = []
+        self.cfg = []
+        self.ret = []
+        self.evt = []
+        self.beats = []
+        self.gnt_rate = 1.0
+        self.ready_rate = 1.0
+        self.stalls = 0
+        self.errors = []
+
+    def alloc(self) -> int:
+        cell = self.next_cell
+        self.next_cell = (self.next_cell + 1) % 1024
+        return cell
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 1666, unit="ps").start())
+        dut.i_rst_n.value = 0
+        dut.i_rx_valid.value = 0
+        dut.i_rx_data.value = 0
+        dut.i_rx_dwen.value = 0
+        dut.i_rx_sop.value = 0
+        dut.i_rx_eop.value = 0
+        dut.i_port_up.value = (1 << PORTS) - 1
+        dut.i_pre_valid.value = 1
+        dut.i_wr_gnt.value = 0
+        dut.i_disc_ready.value = 0
+        dut.i_enq_ready.value = 0
+        dut.i_cfg_ready.value = 0
+        self.drive_cfg()
+        self.drive_cl()
+        self.drive_pre()
+        for _ in range(4):
+            await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        cocotb.start_soon(self.run())
+
+    def drive_cfg(self):
+        word = 0
+        for k in range(PORTS):
+            word |= pack(BRIDGE_CFG, self.cfgs[k]) << (k * sum(w for _, w in BRIDGE_CFG))
+        self.dut.i_bridge_cfg.value = word
+
+    def drive_cl(self):
+        hdr = data = 0
+        for c in range(3):
+            hdr |= (self.cl[c][0] & 0xff) << (8 * c)
+            data |= (self.cl[c][1] & 0xfff) << (12 * c)
+        self.dut.i_cl_hdr.value = hdr
+        self.dut.i_cl_data.value = data
+
+    def drive_pre(self):
+        self.dut.i_pre_cell.value = self.pre[0] | (self.pre[1] << 10) | (self.pre[2] << 20)
+
+    # -------------------------------------------------------------------------
+    # Stream
+    # -------------------------------------------------------------------------
+    def send(self, data: bytes, cut: int = 0):
+        """Queue one TLP of raw bytes; cut drops that many trailing dwords."""
+        dwords = [data[i:i + 4].ljust(4, b"\0") for i in range(0, len(data), 4)]
+        if cut:
+            dwords = dwords[:-cut]
+        for start in range(0, len(dwords), self.beat_dw):
+            chunk = dwords[start:start + self.beat_dw]
+            word = int.from_bytes(b"".join(chunk), "little")
+            self.beats.append(dict(data=word, dwen=(1 << len(chunk)) - 1, sop=int(start == 0),
+                                   eop=int(start + self.beat_dw >= len(dwords))))
+
+    # -------------------------------------------------------------------------
+    # Fake store, queue, configuration space and credit counter
+    # -------------------------------------------------------------------------
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.i_clk)
+            self.drive_pre()
+            await FallingEdge(dut.i_clk)
+            if self.beats:
+                beat = self.beats[0]
+                dut.i_rx_valid.value = 1
+                dut.i_rx_data.value = beat["data"]
+                dut.i_rx_dwen.value = beat["dwen"]
+                dut.i_rx_sop.value = beat["sop"]
+                dut.i_rx_eop.value = beat["eop"]
+                if int(dut.o_rx_ready.value):
+                    self.beats.pop(0)
+                else:
+                    self.stalls += 1
+            else:
+                dut.i_rx_valid.value = 0
+
+            if int(dut.o_wr_req.value) and self.rng.random() < self.gnt_rate:
+                dut.i_wr_gnt.value = 1
+                cell = int(dut.o_wr_cell.value)
+                link = unpack(LINK, int(dut.o_wr_link.value))
+                if int(dut.o_wr_pop.value):
+                    if cell != self.pre[0] or link["next0"] != self.pre[1] \
+                            or link["next1"] != self.pre[2]:
+                        self.errors.append("append write does not use the preallocated cells")
+                    self.pre = self.pre[1:] + [self.alloc()]
+                self.cells[cell] = (int(dut.o_wr_data.value), link)
+            else:
+                dut.i_wr_gnt.value = 0
+
+            enq_ready = int(self.rng.random() < self.ready_rate)
+            dut.i_enq_ready.value = enq_ready
+            if int(dut.o_enq_valid.value) and enq_ready:
+                self.enq.append(dict(port=int(dut.o_enq_port.value), cls=int(dut.o_enq_cls.value),
+                                     desc=unpack(DESC, int(dut.o_enq_desc.value))))
+            disc_ready = int(self.rng.random() < self.ready_rate)
+            dut.i_disc_ready.value = disc_ready
+            if int(dut.o_disc_valid.value) and disc_ready:
+                self.disc.append((int(dut.o_disc_cell0.value), int(dut.o_disc_cell1.value),
+                                  int(dut.o_disc_cells.value)))
+            cfg_ready = int(self.rng.random() < self.ready_rate)
+            dut.i_cfg_ready.value = cfg_ready
+            if int(dut.o_cfg_valid.value) and cfg_ready:
+                self.cfg.append(unpack(CFG_REQ, int(dut.o_cfg_req.value)))
+            if int(dut.o_ret_valid.value):
+                self.ret.append((int(dut.o_ret_cls.value), int(dut.o_ret_data.value)))
+            evt = int(dut.o_evt.value)
+            for i, name in enumerate(EVT_BITS):
+                if evt >> i & 1:
+                    self.evt.append(name)
+
+    async def idle(self, cycles: int = 30):
+        while self.beats:
+            await RisingEdge(self.dut.i_clk)
+        for _ in range(cycles):
+            await RisingEdge(self.dut.i_clk)
+
+    def chain(self, cell0: int, dwords: int) -> bytes:
+        out = b""
+        cell = cell0
+        while True:
+            data, link = self.cells[cell]
+            out += data.to_bytes(32, "little")[:4 * link["dw_count"]]
+            if link["last"] or len(out) >= 4 * dwords:
+                break
+            cell = link["next0"]
+        return out
+
+    def check(self):
+        assert not self.errors, self.errors
+
+
+def mwr(addr: int, length_dw: int, tag: int = 1, td: bool = False, ep: bool = False) -> Tlp:
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_WRITE_64 if addr >> 32 else TlpType.MEM_WRITE
+    tlp.requester_id = PcieId.from_int(0x0100)
+    tlp.tag = tag
+    tlp.set_addr_be_data(addr, bytes((i * 7 + tag) & 0xff for i in range(4 * length_dw)))
+    tlp.td = td
+    tlp.ep = ep
+    return tlp
+
+
+def mrd(addr: int, length_dw: int, tag: int = 2) -> Tlp:
+    tlp = Tlp()
+    tlp.fmt_type = TlpType.MEM_READ_64 if addr >> 32 else TlpType.MEM_READ
+    tlp.requester_id = PcieId.from_int(0x0208)
+    tlp.tag = tag
+    tlp.tc = 3
+    tlp.attr = 2
+    tlp.set_addr_be(addr, 4 * length_dw)
+    return tlp
+
+
+def cfg(tlp_type: TlpType, bus: int, dev: int, reg: int, data: bytes = b"") -> Tlp:
+    tlp = Tlp()
+    tlp.fmt_type = tlp_type
+    tlp.requester_id = PcieId.from_int(0)
+    tlp.tag = 5
+    tlp.completer_id = PcieId(bus, dev, 0)
+    tlp.address = reg * 4
+    tlp.first_be = 0xf
+    tlp.length = 1
+    if data:
+        tlp.data = bytearray(data)
+    return tlp
+
+
+def wire(tlp: Tlp) -> bytes:
+    data = bytes(tlp.pack())
+    if tlp.td:
+        data += b"\xde\xad\xbe\xef"
+    return data
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_forward_writes(dut):
+    env = IngressEnv(dut)
+    await env.start()
+    target = 3 if env.port != 3 else 1
+    sent = []
+    credits = []
+    for length in (1, 4, 5, 12, 64, 128):
+        tlp = mwr(mem_addr(target) + 0x100, length, tag=length, td=(length == 5))
+        sent.append(wire(tlp))
+        credits.append((length + 3) // 4)
+        env.send(sent[-1])
+    tlp64 = mwr(((0x100000 + 0x10 * target) << 20) + 0x40, 8, tag=9)
+    sent.append(wire(tlp64))
+    credits.append(2)
+    env.send(sent[-1])
+    await env.idle()
+    env.check()
+    assert len(env.enq) == len(sent), env.enq
+    for item, data, credit in zip(env.enq, sent, credits):
+        desc = item["desc"]
+        assert item["port"] == target and item["cls"] == P
+        assert desc["dwords"] == len(data) // 4
+        assert desc["tx_data"] == desc["ret_data"] == credit
+        assert desc["stamp_src"] == desc["ret_src"] == env.port and desc["ret_cls"] == P
+        assert env.chain(desc["cell0"], desc["dwords"]) == data, "stored bytes differ"
+    assert not env.ret and not env.disc and not env.evt
+
+
+@cocotb.test()
+async def test_back_to_back_single_beats(dut):
+    env = IngressEnv(dut)
+    await env.start()
+    target = 4 if env.port != 4 else 1
+    for i in range(40):
+        env.send(wire(mwr(mem_addr(target) + 4 * i, 1, tag=i)))
+    await env.idle()
+    env.check()
+    assert env.stalls == 0, f"{env.stalls} stalled beats with the store always granting"
+    assert [item["desc"]["cell0"] for item in env.enq] == sorted(item["desc"]["cell0"] for item in env.enq)
+    assert len(env.enq) == 40
+
+
+@cocotb.test()
+async def test_backpressure_mix(dut):
+    env = IngressEnv(dut)
+    await env.start()
+    env.gnt_rate = 0.5
+    env.ready_rate = 0.6
+    target = 1 if env.port != 1 else 2
+    sent = []
+    for i in range(30):
+        length = env.rng.choice([1, 2, 7, 16, 33, 100])
+        sent.append(wire(mwr(mem_addr(target) + 0x200, length, tag=i)))
+        env.send(sent[-1])
+    await env.idle(200)
+    env.check()
+    assert len(env.enq) == len(sent)
+    for item, data in zip(env.enq, sent):
+        assert env.chain(item["desc"]["cell0"], item["desc"]["dwords"]) == data
+
+
+@cocotb.test()
+async def test_unsupported_read_gets_ur(dut):
+    env = IngressEnv(dut)
+    await env.start()
+    req = mrd(0x8800_0000, 4, tag=0x33)
+    env.send(wire(req))
+    await env.idle()
+    env.check()
+    assert len(env.enq) == 1 and env.evt == ["ur_np"], (env.enq, env.evt)
+    item = env.enq[0]
+    desc = item["desc"]
+    assert item["port"] == env.port and item["cls"] == CPL
+    assert desc["dwords"] == 3 and desc["tx_data"] == 0 and desc["ret_cls"] == NP
+    assert desc["ro"] == 1
+    data, link = env.cells[desc["cell0"]]
+    assert link["last"] == 1 and link["dw_count"] == 3
+    cpl = Tlp.unpack_header(data.to_bytes(32, "little")[:12])
+    expected_cpl_id = (UP_BUS << 8) if env.port == 0 else (INT_BUS << 8) | ((env.port - 1) << 3)
+    assert cpl.fmt_type == TlpType.CPL and cpl.status == CplStatus.UR
+    assert int(cpl.requester_id) == 0x0208 and cpl.tag == 0x33 and int(cpl.tc) == 3
+    assert int(cpl.completer_id) == expected_cpl_id
+    raw = data.to_bytes(32, "little")
+    assert raw[6] & 0x0f == 0 and raw[7] == 0 and cpl.lower_address == 0
+
+
+@cocotb.test()
+async def test_malformed_and_overflow(dut):
+    env = IngressEnv(dut)
+    await env.start()
+    target = 2 if env.port != 2 else 3
+    env.send(wire(mwr(mem_addr(target), 16)), cut=3)
+    env.send(wire(mwr(mem_addr(target) + 0xff8, 4)))
+    await env.idle()
+    assert env.evt == ["malformed", "malformed"], env.evt
+    assert env.ret == [(P, 4), (P, 1)], env.ret
+    assert len(env.disc) == 1 and not env.enq
+    env.cl[P] = [200, (int(dut.o_cr_data.value) & 0xfff) + 4]
+    env.drive_cl()
+    await env.idle(4)
+    env.send(wire(mwr(mem_addr(target), 64)))
+    await env.idle()
+    assert env.evt[-1] == "overflow" and len(env.disc) == 1 and not env.enq
+    env.check()
+
+
+@cocotb.test()
+async def test_configuration_port0(dut):
+    env = IngressEnv(dut)
+    await env.start()
+    env.send(wire(cfg(TlpType.CFG_WRITE_0, UP_BUS, 0, 6, b"\x12\x34\x56\x78")))
+    env.send(wire(cfg(TlpType.CFG_READ_1, INT_BUS, 1, 0)))
+    env.send(wire(cfg(TlpType.CFG_READ_1, 0x40, 0, 0)))
+    env.send(wire(cfg(TlpType.CFG_READ_1, 0x43, 0, 0)))
+    env.send(wire(cfg(TlpType.CFG_READ_1, 0x40, 2, 0)))
+    env.send(wire(cfg(TlpType.CFG_READ_1, 0xa5, 0, 0)))
+    await env.idle()
+    env.check()
+    if env.port != 0:
+        assert len(env.enq) == 6 and all(e["port"] == env.port and e["cls"] == CPL for e in env.enq)
+        return
+    assert len(env.cfg) == 2, env.cfg
+    assert env.cfg[0]["write"] == 1 and env.cfg[0]["type1"] == 0 and env.cfg[0]["reg_num"] == 6
+    assert env.cfg[0]["wdata"] == 0x78563412
+    assert env.cfg[1]["type1"] == 1 and env.cfg[1]["dev"] == 1 and env.cfg[1]["req_data"] == 0
+    fwd = [e for e in env.enq if e["cls"] == NP]
+    urs = [e for e in env.enq if e["cls"] == CPL]
+    assert [e["port"] for e in fwd] == [2, 2], fwd
+    assert len(urs) == 2 and env.evt.count("ur_np") == 2
+    first = Tlp.unpack_header(env.cells[fwd[0]["desc"]["cell0"]][0].to_bytes(32, "little")[:12])
+    second = Tlp.unpack_header(env.cells[fwd[1]["desc"]["cell0"]][0].to_bytes(32, "little")[:12])
+    assert first.fmt_type == TlpType.CFG_READ_0, "Type 1 to the secondary bus not converted"
+    assert second.fmt_type == TlpType.CFG_READ_1, "Type 1 beyond the secondary bus changed"
+
+
+@cocotb.test()
+async def test_completion_routing(dut):
+    env = IngressEnv(dut)
+    await env.start()
+    for bus in (0x05, 0x25, 0x45, INT_BUS):
+        req = mrd(0x1000, 1)
+        req.requester_id = PcieId(bus, 0, 0)
+        cpl = Tlp.create_completion_data_for_tlp(req, PcieId.from_int(0x2000))
+        cpl.set_data(b"\x01\x02\x03\x04")
+        env.send(wire(cpl))
+    await env.idle()
+    env.check()
+    expected = {0x05: 0, 0x25: 1, 0x45: 2}
+    got = [e["port"] for e in env.enq]
+    want = [port for bus, port in expected.items() if port != env.port]
+    assert got == want, (got, want)
+    assert env.evt.count("cpl_drop") == 4 - len(want)

@@ -1,0 +1,25 @@
+# =============================================================================
+# test_ingress.py : csw_ingress unit runs, upstream and downstream widths
+# =============================================================================
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from unit_run import run_unit  # noqa: E402
+
+FILES = ["csw_pkg.sv", "csw_ingress_pkg.sv", "csw_ingress_decode.sv", "csw_ingress_wbuf.sv",
+         "csw_ingress.sv"]
+
+
+def test_ingress_up():
+    failures = run_unit("ingress_up", "csw_ingress", FILES, "ingress_cases",
+                        Path(__file__).resolve().parent, {"PORT_ID": 0, "BEAT_DW": 8})
+    assert not failures, "\n".join(failures)
+
+
+def test_ingress_dn():
+    failures = run_unit("ingress_dn", "csw_ingress", FILES, "ingress_cases",
+                        Path(__file__).resolve().parent, {"PORT_ID": 2, "BEAT_DW": 4})
+    assert not failures, "\n".join(failures)

@@ -1,0 +1,125 @@
+// =============================================================================
+// csw_ingress_pkg.sv : ingress decode types and header field helpers
+// =============================================================================
+
+package csw_ingress_pkg;
+  import csw_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  localparam int SLOTS       = 4;                  // TLPs between parse and output
+  localparam int SLOT_W      = $clog2(SLOTS);
+  localparam int WB_DEPTH    = 3;                  // cells waiting for a store grant
+  localparam int WB_W        = 2;
+  localparam int LEN_W       = 11;                 // Length in dwords, 1 to 1024
+  localparam int NEED_W      = 9;                  // data credits of one header, 0 to 256
+  localparam int HDR_BITS    = 128;
+  localparam int BUS_W       = 8;
+
+  // ---------------------------------------------------------------------------
+  // Message codes handled by the port services
+  // ---------------------------------------------------------------------------
+  localparam logic [7:0] MSG_PM_NAK     = 8'h14;
+  localparam logic [7:0] MSG_PM_PME     = 8'h18;
+  localparam logic [7:0] MSG_PME_OFF    = 8'h19;
+  localparam logic [7:0] MSG_PME_ACK    = 8'h1B;
+  localparam logic [4:0] MSG_INTX_HI    = 5'b00100;  // 0x20 to 0x27
+  localparam logic [7:0] MSG_SLOT_PWR   = 8'h50;
+  localparam logic [7:0] MSG_VDM_TYPE1  = 8'h7F;
+
+  // ---------------------------------------------------------------------------
+  // Routing method chosen at the parse
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    RK_MEM     = 3'd0,                             // memory windows with enables
+    RK_IO      = 3'd1,                             // I/O windows with enables
+    RK_MSG_ADR = 3'd2,                             // memory windows, no enables
+    RK_ID      = 3'd3,                             // bus number
+    RK_CFG     = 3'd4,
+    RK_TO_RC   = 3'd5,
+    RK_UR      = 3'd6,                             // unsupported, counted
+    RK_SILENT  = 3'd7                              // discarded, not counted
+  } route_kind_e;
+
+  // ---------------------------------------------------------------------------
+  // Outcome of routing
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    RT_FWD   = 2'd0,
+    RT_LOCAL = 2'd1,
+    RT_UNSUP = 2'd2,
+    RT_QUIET = 2'd3
+  } route_out_e;
+
+  typedef struct packed {
+    route_out_e        outcome;
+    logic [PORT_W-1:0] port;
+  } route_t;
+
+  // ---------------------------------------------------------------------------
+  // Header fields kept per TLP until its output
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                   known;                 // Fmt and Type valid, class known
+    logic                   bad;                   // malformed at the header
+    logic [1:0]             cls;
+    logic [LEN_DCRED_W-1:0] credits;               // data credits consumed and returned
+    logic [TLP_DW_W-1:0]    dwords;                // stored dwords when well formed
+    logic                   ep;
+    logic                   cfg_write;
+    logic [15:0]            req_id;
+    logic [7:0]             tag;
+    logic                   tag9;
+    logic                   tag8;
+    logic [2:0]             tc;
+    logic [2:0]             attr;                  // {ido, ro, ns}
+    logic [15:0]            cpl_id;                // completer ID of the ingress bridge
+    logic                   type1;
+    logic [BUS_W-1:0]       bus;
+    logic [4:0]             dev;
+    logic [2:0]             func;
+    logic [9:0]             reg_num;
+    logic [3:0]             first_be;
+    logic [31:0]            wdata;
+  } hdr_info_t;
+
+  // ---------------------------------------------------------------------------
+  // Window and bus compare results, first stage
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic mem_hit;
+    logic io_hit;
+    logic bus_hit;
+    logic pref_hi_gt_base;
+    logic pref_hi_eq_base;
+    logic pref_lo_ge_base;
+    logic pref_hi_lt_limit;
+    logic pref_hi_eq_limit;
+    logic pref_lo_le_limit;
+  } win_cmp_t;
+
+  typedef struct packed {
+    logic [NUM_PORTS-1:0] io_en;
+    logic [NUM_PORTS-1:0] mem_en;
+    logic [NUM_PORTS-1:0] bus_master;
+    logic [NUM_PORTS-1:0] port_up;
+  } enables_t;
+
+  // ---------------------------------------------------------------------------
+  // Stream byte order helpers
+  // ---------------------------------------------------------------------------
+  function automatic logic [7:0] hdr_byte(input logic [HDR_BITS-1:0] hdr, input int k);
+    return hdr[8*k+:8];
+  endfunction
+
+  // Dword k of the header as the base specification draws it
+  function automatic logic [31:0] hdr_dword(input logic [HDR_BITS-1:0] hdr, input int k);
+    return {hdr[32*k+:8], hdr[32*k+8+:8], hdr[32*k+16+:8], hdr[32*k+24+:8]};
+  endfunction
+
+  function automatic logic [31:0] to_stream(input logic [31:0] value);
+    return {value[7:0], value[15:8], value[23:16], value[31:24]};
+  endfunction
+
+endpackage
