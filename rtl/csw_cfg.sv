@@ -5,8 +5,11 @@
 module csw_cfg
   import csw_pkg::*;
 #(
-  parameter bit HOTPLUG_EN = 1'b1,
-  parameter bit INTX_EN    = 1'b1
+  parameter bit          HOTPLUG_EN   = 1'b1,
+  parameter bit          INTX_EN      = 1'b1,
+  parameter logic [15:0] VENDOR_ID    = 16'h0000,       // assigned by the integrator
+  parameter logic [15:0] UP_DEVICE_ID = 16'h0001,
+  parameter logic [15:0] DN_DEVICE_ID = 16'h0002
 ) (
   input  logic                                   i_clk,
   input  logic                                   i_rst_n,
@@ -25,5 +28,193 @@ module csw_cfg
   output bridge_cfg_t [NUM_PORTS-1:0]            o_bridge_cfg,
   output logic [NUM_PORTS-1:0]                   o_hot_reset
 );
+
+  // ===========================================================================
+  // Request decode
+  // ===========================================================================
+  localparam int            HDR_REGS  = 16;
+  localparam int            BRIDGE_W  = $clog2(NUM_PORTS);
+  localparam logic [7:0]    INT_PIN   = INTX_EN ? 8'h01 : 8'h00;
+
+  typedef enum logic [1:0] {
+    S_IDLE = 2'd0,
+    S_READ = 2'd1,
+    S_CPL  = 2'd2
+  } state_e;
+
+  state_e                state_r;
+  logic                  accept;
+  logic                  up_hit;
+  logic                  dn_hit;
+  logic                  ur;
+  logic                  in_header;
+  logic [BRIDGE_W-1:0]   target;
+
+  assign o_req_ready = (state_r == S_IDLE);
+  assign accept      = i_req_valid && o_req_ready;
+
+  assign up_hit    = !i_req.type1 && (i_req.func == 3'd0);
+  assign dn_hit    = i_req.type1 && (i_req.dev < 5'(NUM_PORTS - 1)) && (i_req.func == 3'd0);
+  assign ur        = !up_hit && !dn_hit;
+  assign in_header = (i_req.reg_num < 10'(HDR_REGS));
+  assign target    = up_hit ? '0 : BRIDGE_W'(i_req.dev) + 1'b1;
+
+  // ===========================================================================
+  // Bridges
+  // ===========================================================================
+  logic [NUM_PORTS-1:0]        wr_en;
+  logic [NUM_PORTS-1:0][31:0]  rd_data;
+  logic [NUM_PORTS-1:0]        sec_bus_reset;
+  logic [3:0]                  rd_reg_r;
+
+  for (genvar b = 0; b < NUM_PORTS; b++) begin : g_bridge
+    assign wr_en[b] = accept && i_req.write && !ur && in_header && (target == BRIDGE_W'(b));
+
+    csw_cfg_bridge #(
+      .VENDOR_ID (VENDOR_ID),
+      .DEVICE_ID ((b == 0) ? UP_DEVICE_ID : DN_DEVICE_ID),
+      .INT_PIN   (INT_PIN)
+    ) u_bridge (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_wr_en          (wr_en[b]),
+      .i_wr_reg         (i_req.reg_num[3:0]),
+      .i_wr_be          (i_req.first_be),
+      .i_wr_data        (i_req.wdata),
+      .i_rd_reg         (rd_reg_r),
+      .o_rd_data        (rd_data[b]),
+      // Error status is set by containment, which is not built yet
+      .i_status_set     (16'h0000),
+      .i_sec_status_set (16'h0000),
+      .o_cfg            (o_bridge_cfg[b]),
+      .o_sec_bus_reset  (sec_bus_reset[b])
+    );
+  end
+
+  // The upstream bridge's own Secondary Bus Reset has no effect yet
+  assign o_hot_reset = {sec_bus_reset[NUM_PORTS-1:1], 1'b0};
+
+  // ===========================================================================
+  // Upstream bus number
+  // ===========================================================================
+  logic [7:0] own_bus_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_bus_r <= '0;
+    end else if (accept && up_hit && i_req.write) begin
+      own_bus_r <= i_req.bus;
+    end
+  end
+
+  // ===========================================================================
+  // Sequencing
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= S_IDLE;
+    end else begin
+      case (state_r)
+        S_IDLE:  if (accept) state_r <= S_READ;
+        S_READ:  state_r <= S_CPL;
+        S_CPL:   if (i_cpl_ready) state_r <= S_IDLE;
+        default: state_r <= S_IDLE;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Completion
+  // ===========================================================================
+  logic                   write_r;
+  logic                   ur_r;
+  logic                   in_header_r;
+  logic [BRIDGE_W-1:0]    target_r;
+  logic [CELL_W-1:0]      head_cell_r;
+  logic [15:0]            req_id_r;
+  logic [7:0]             tag_r;
+  logic [2:0]             tc_r;
+  logic [2:0]             attr_r;
+  logic [TLP_DCRED_W-1:0] req_data_r;
+  logic [15:0]            cpl_id_r;
+  logic [31:0]            data_r;
+  logic                   with_data;
+  logic [15:0]            cpl_id;
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      write_r     <= i_req.write;
+      ur_r        <= ur;
+      in_header_r <= in_header;
+      target_r    <= target;
+      rd_reg_r    <= i_req.reg_num[3:0];
+    end
+  end
+
+  assign with_data = !write_r && !ur_r;
+
+  // Absent devices answer with the upstream bridge's ID
+  always_comb begin
+    if (ur_r || (target_r == '0)) begin
+      cpl_id = {own_bus_r, 5'd0, 3'd0};
+    end else begin
+      cpl_id = {o_bridge_cfg[0].sec_bus, 5'(target_r - 1'b1), 3'd0};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      head_cell_r <= i_req.head_cell;
+      req_id_r    <= i_req.req_id;
+      tag_r       <= i_req.tag;
+      tc_r        <= i_req.tc;
+      attr_r      <= i_req.attr;
+      req_data_r  <= i_req.req_data;
+    end
+    if (state_r == S_READ) begin
+      cpl_id_r    <= cpl_id;
+      data_r      <= (with_data && in_header_r) ? rd_data[target_r] : '0;
+    end
+  end
+
+  always_comb begin
+    o_cpl            = '0;
+    o_cpl.head_cell  = head_cell_r;
+    o_cpl.cpl_id     = cpl_id_r;
+    o_cpl.status     = ur_r ? CPL_UR : CPL_SC;
+    o_cpl.with_data  = with_data;
+    o_cpl.data       = data_r;
+    o_cpl.byte_count = with_data ? 12'd4 : 12'd0;
+    o_cpl.req_id     = req_id_r;
+    o_cpl.tag        = tag_r;
+    o_cpl.tc         = tc_r;
+    o_cpl.attr       = attr_r;
+    o_cpl.ret_cls    = CLS_NP;
+    o_cpl.ret_data   = req_data_r;
+  end
+
+  assign o_cpl_valid = (state_r == S_CPL);
+
+  // Slot registers, link state and the upstream bus reset are consumed by the
+  // PCI Express capability and the port services, which are not built yet
+  logic unused_ok;
+  assign unused_ok = HOTPLUG_EN ^ (^i_link_up) ^ sec_bus_reset[0];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && !o_req_ready |=> i_req_valid && $stable(i_req));
+  a_cpl_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(o_cpl));
+  a_one_at_a_time : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cpl_valid |-> !o_req_ready);
+  a_cpl_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cpl_valid |-> !$isunknown(o_cpl));
+  a_req_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid |-> !$isunknown({i_req.type1, i_req.dev, i_req.func, i_req.reg_num,
+                                 i_req.write, i_req.first_be}));
+`endif
 
 endmodule

@@ -1,0 +1,27 @@
+# =============================================================================
+# test_cfg.py : csw_cfg and csw_err unit runs
+# =============================================================================
+
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from unit_run import run_unit  # noqa: E402
+
+CASE_DIR = Path(__file__).resolve().parent
+
+
+@pytest.mark.parametrize("intx_en", [1, 0])
+def test_cfg(intx_en):
+    files = ["csw_pkg.sv", "csw_cfg_bridge.sv", "csw_cfg.sv"]
+    failures = run_unit(f"cfg-intx{intx_en}", "csw_cfg", files, "cfg_cases", CASE_DIR,
+                        parameters={"INTX_EN": intx_en, "HOTPLUG_EN": intx_en})
+    assert not failures, "\n".join(failures)
+
+
+def test_err():
+    failures = run_unit("err", "csw_err", ["csw_pkg.sv", "csw_err.sv"], "err_cases", CASE_DIR)
+    assert not failures, "\n".join(failures)

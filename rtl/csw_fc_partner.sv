@@ -1,0 +1,108 @@
+// =============================================================================
+// csw_fc_partner.sv : partner credit limits and consumption of one port
+// =============================================================================
+
+module csw_fc_partner
+  import csw_pkg::*;
+(
+  input  logic                              i_clk,
+  input  logic                              i_rst_n,
+  input  logic                              i_link_up,
+
+  // Partner InitFC and UpdateFC
+  input  logic                              i_pfc_valid,
+  input  logic                              i_pfc_init,
+  input  logic [1:0]                        i_pfc_cls,
+  input  logic [HCRED_W-1:0]                i_pfc_hdr,
+  input  logic [DCRED_W-1:0]                i_pfc_data,
+
+  // Launches at egress
+  input  logic                              i_cons_valid,
+  input  logic [1:0]                        i_cons_cls,
+  input  logic [TLP_DCRED_W-1:0]            i_cons_data,
+
+  output logic [NUM_CLS-1:0]                o_hdr_inf,
+  output logic [NUM_CLS-1:0][HCRED_W-1:0]   o_hdr_avail,
+  output logic [NUM_CLS-1:0]                o_data_inf,
+  output logic [NUM_CLS-1:0][DCRED_W-1:0]   o_data_avail
+);
+
+  // Available credits are kept in flops beside the consumed counts, so the
+  // egress credit check starts from a register. The limit itself is implied.
+  logic [NUM_CLS-1:0]              hdr_inf_r;
+  logic [NUM_CLS-1:0]              data_inf_r;
+  logic [NUM_CLS-1:0][HCRED_W-1:0] hdr_used_r;
+  logic [NUM_CLS-1:0][DCRED_W-1:0] data_used_r;
+  logic [NUM_CLS-1:0][HCRED_W-1:0] hdr_avail_r;
+  logic [NUM_CLS-1:0][DCRED_W-1:0] data_avail_r;
+
+  for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
+    logic               pfc_hit;
+    logic               pfc_hdr_set;
+    logic               pfc_data_set;
+    logic               cons_hit;
+    logic [HCRED_W-1:0] hdr_cons;
+    logic [DCRED_W-1:0] data_cons;
+    logic [HCRED_W-1:0] hdr_used_nxt;
+    logic [DCRED_W-1:0] data_used_nxt;
+
+    assign pfc_hit      = i_pfc_valid && (i_pfc_cls == 2'(c));
+    assign pfc_hdr_set  = pfc_hit && (i_pfc_init || !hdr_inf_r[c]);
+    assign pfc_data_set = pfc_hit && (i_pfc_init || !data_inf_r[c]);
+    assign cons_hit     = i_cons_valid && (i_cons_cls == 2'(c));
+    assign hdr_cons     = cons_hit ? HCRED_W'(1) : '0;
+    assign data_cons    = cons_hit ? DCRED_W'(i_cons_data) : '0;
+
+    assign hdr_used_nxt  = hdr_used_r[c] + hdr_cons;
+    assign data_used_nxt = data_used_r[c] + data_cons;
+
+    // Infinite flags
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_link_up) begin
+        hdr_inf_r[c]  <= 1'b0;
+        data_inf_r[c] <= 1'b0;
+      end else if (pfc_hit && i_pfc_init) begin
+        hdr_inf_r[c]  <= (i_pfc_hdr == '0);
+        data_inf_r[c] <= (i_pfc_data == '0);
+      end
+    end
+
+    // Consumed and available
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !i_link_up) begin
+        hdr_used_r[c]   <= '0;
+        data_used_r[c]  <= '0;
+        hdr_avail_r[c]  <= '0;
+        data_avail_r[c] <= '0;
+      end else begin
+        hdr_used_r[c]   <= hdr_used_nxt;
+        data_used_r[c]  <= data_used_nxt;
+        hdr_avail_r[c]  <= pfc_hdr_set  ? i_pfc_hdr - hdr_used_nxt   : hdr_avail_r[c] - hdr_cons;
+        data_avail_r[c] <= pfc_data_set ? i_pfc_data - data_used_nxt : data_avail_r[c] - data_cons;
+      end
+    end
+  end
+
+  assign o_hdr_inf    = hdr_inf_r;
+  assign o_data_inf   = data_inf_r;
+  assign o_hdr_avail  = hdr_avail_r;
+  assign o_data_avail = data_avail_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_pfc_cls : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pfc_valid |-> i_pfc_cls != 2'd3);
+  a_cons_cls : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cons_valid |-> i_cons_cls != 2'd3);
+  a_cons_link : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cons_valid |-> i_link_up);
+  a_no_hdr_overdraw : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+    i_cons_valid && !hdr_inf_r[i_cons_cls] |-> hdr_avail_r[i_cons_cls] != '0);
+  a_no_data_overdraw : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+    i_cons_valid && !data_inf_r[i_cons_cls] |->
+      data_avail_r[i_cons_cls] >= DCRED_W'(i_cons_data));
+`endif
+
+endmodule
