@@ -94,10 +94,12 @@ Cycle Step
 ===== ===========================================================
 
 The first four header dwords of each TLP travel down the decode stages. All
-cells are written as they fill. At the decision the head cell is rewritten
-only for a Type 1 to Type 0 conversion (dwords 0 to 4 kept, the digest
-included) or a UR completion (3 dwords), and the rewrite is granted before the
-enqueue. No more cells are stored than the Length field implies, and none for
+cells are written as they fill. A Type 1 configuration request for device 0 on
+a downstream bridge's secondary bus is converted to Type 0 as its head cell is
+written, because the bus compare is done in the parse cycle and the request
+fits one cell. Only a UR completion (3 dwords) rewrites the head cell at the
+decision, and the rewrite is granted before the enqueue. The digest needs no
+change in either case, because bit 0 of the Type field is a variant bit. No more cells are stored than the Length field implies, and none for
 a TLP that exceeds the credits available. Further beats are accepted and
 discarded.
 
@@ -108,7 +110,8 @@ The decision of each TLP is one of the following:
 * unsupported non-posted: rewrite the head cell as a UR completion and
   enqueue it on the ingress port's own completion list,
 * drop: give the chain to the discard engine (unless no cell was stored) and
-  return the credits through ``o_ret_*``.
+  return the credits through ``o_ret_*``. The data credit return is 9 bits
+  wide, because a malformed header can claim up to 256 data credits.
 
 The ingress keeps its own count of credits received per class
 (``o_cr_hdr``, ``o_cr_data``) and checks each header against the limits of

@@ -1,12 +1,26 @@
+// =============================================================================
+// csw.f : source list, paths relative to this file
+// =============================================================================
+
 csw_pkg.sv
 csw_rr_arb.sv
 csw_fifo.sv
 csw_ram_sp.sv
+csw_store_bank.sv
+csw_store_alloc.sv
+csw_store_discard.sv
 csw_store.sv
 csw_queue.sv
+csw_fc_pool.sv
+csw_fc_update.sv
+csw_fc_partner.sv
 csw_fc.sv
+csw_ingress_pkg.sv
+csw_ingress_decode.sv
+csw_ingress_wbuf.sv
 csw_ingress.sv
 csw_egress.sv
+csw_cfg_bridge.sv
 csw_cfg.sv
 csw_err.sv
 csw_top.sv

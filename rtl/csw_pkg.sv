@@ -39,6 +39,7 @@ package csw_pkg;
   localparam int HCRED_W     = 8;                  // header credit field
   localparam int DCRED_W     = 12;                 // data credit field
   localparam int TLP_DCRED_W = 6;                  // data credits of one TLP, 0 to 32
+  localparam int LEN_DCRED_W = 9;                  // data credits a Length field claims, 0 to 256
   localparam int TLP_DW_W    = 8;                  // stored dwords of one TLP, 3 to 133
   localparam int STAMP_W     = 11;
 
@@ -184,6 +185,7 @@ package csw_pkg;
     logic overflow;                                // received beyond credits, dropped
     logic ur_np;                                   // non-posted request answered with UR
     logic ur_posted;                               // unroutable posted request dropped
+    logic cpl_drop;                                // unroutable completion dropped
     logic poisoned;                                // poisoned TLP forwarded
   } ing_evt_t;
 

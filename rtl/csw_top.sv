@@ -196,6 +196,7 @@ module csw_top
   logic [NUM_PORTS-1:0]                            link_up;
   logic [NUM_PORTS-1:0]                            link_enable;
   logic [NUM_PORTS-1:0]                            hot_reset;
+  logic                                            hot_reset_unused;
 
   assign rx_valid[0]      = i_p0_rx_valid;
   assign o_p0_rx_ready    = rx_ready[0];
@@ -220,6 +221,9 @@ module csw_top
   assign pfc_data[0]      = i_p0_pfc_data;
   assign link_up[0]       = i_p0_link_up;
   assign o_p0_link_enable = link_enable[0];
+
+  // The upstream bridge has no hot-reset output of its own
+  assign hot_reset_unused  = hot_reset[0];
 
   assign up_rx_data        = i_p0_rx_data;
   assign up_rx_dwen        = i_p0_rx_dwen;
@@ -358,7 +362,7 @@ module csw_top
   logic [NUM_PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0]  cr_data;
   logic [NUM_PORTS-1:0]                            ing_ret_valid;
   logic [NUM_PORTS-1:0][1:0]                       ing_ret_cls;
-  logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0]           ing_ret_data;
+  logic [NUM_PORTS-1:0][LEN_DCRED_W-1:0]           ing_ret_data;
 
   // Cell writers, ingress ports then the local writer
   logic [NW-1:0][PREALLOC-1:0][CELL_W-1:0]         pre_cell;
