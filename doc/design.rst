@@ -140,14 +140,37 @@ most one enqueue per cycle. Enqueue ready may depend on valid, and an
 enqueuer holds its request stable until ready.
 
 For each egress port e and source s the queue counts posted TLPs enqueued
-(``P_enq[e][s]``) and posted TLPs dequeued (``P_deq[e][s]``), modulo 2^11. A
-non-posted or completion descriptor enqueued to e with ``stamp_src`` s takes
-``P_enq[e][s]`` as its stamp. It is eligible when ``P_deq[e][s]`` has reached
-the stamp, or when it is a completion with ``ro`` set. Posted heads are always
-eligible.
+(``P_enq[e][s]``) and posted TLPs that have left the posted list
+(``P_deq[e][s]``, launched or flushed), modulo 2^11. A non-posted or
+completion descriptor enqueued to e with ``stamp_src`` s takes ``P_enq[e][s]``
+as its stamp. It is eligible when
+``(P_enq - stamp) mod 2^11 >= (P_enq - P_deq) mod 2^11`` for its source, or
+when it is a completion with ``ro`` set. Posted heads are always eligible. The
+compare is exact because fewer than 2^11 posted TLPs from one source to one
+egress can be stored, and a test for equality of ``P_deq`` and the stamp is
+wrong, because ``P_deq`` moves past the stamp while the head waits for
+credits. Eligibility is computed in the cycle of use from the head flops.
+
+A list is empty after this cycle's dequeue when it holds no head, is not
+loading one, and either is not dequeued or its dequeued head is its tail. A
+list holds one descriptor when its head cell equals its tail cell, and its
+dequeue then reads nothing. A dequeue reads the next descriptor in the cycle
+of the dequeue and has the descriptor bank first. An enqueue that needs the
+bank in a cycle with a read is not ready and holds its request. An enqueue
+that loads the head flops needs no bank.
 
 A head is valid the cycle after the enqueue that made it head (empty-list
-bypass), and the next head is valid at most three cycles after a dequeue.
+bypass), and the next head is valid two cycles after a dequeue when its bank
+is free. One list therefore launches at most every second cycle, except
+through the bypass.
+
+These rules were model-checked before the RTL was written (ordering model
+document). The same document fixes the flush rules for the containment unit:
+the UR completion of a flushed request has ``stamp_src`` equal to the flushed
+port, its stamp taken from ``P_enq`` of the requester's port when it is
+enqueued, ``ret_src`` equal to the requester, ``ret_cls`` non-posted and
+``ro`` 0, and the flush makes no UR completion until the flushed port's
+ingress has enqueued everything it received before link-down.
 
 5. Flow Control and Cell Accounting
 ===================================

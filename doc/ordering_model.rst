@@ -1,0 +1,385 @@
+======================================
+Clarkia-PSW Ordering Protocol Models
+======================================
+
+.. contents::
+   :local:
+   :depth: 1
+
+1. Models
+=========
+
+The ordering protocol of the queues and egress ports is model-checked in two
+Murphi models, both run by ``make model`` through ``model/run.sh``. Each model
+is translated by rumur, compiled with ``gcc -O2 -mcx16`` and run with a limit
+of five minutes. A model that fails an invariant, reaches a stuck state or
+runs out of time fails the run. The build products and logs are placed in
+``build/model-check/``. The target runs outside CI.
+
+``model/ordering_msg.m`` models the lists, the posted stamps, partner and
+source credits and the link-down flush as atomic messages.
+``model/ordering_pipe.m`` models the list heads, the descriptor bank and the
+launch of one egress port cycle by cycle. Both follow the design
+specification, section 4 (ordering queues) and section 6 (egress), and the
+interface specification, section 7 (ordering) and section 5.2 (link-down).
+
+Idle fields (list slots beyond the fill, an empty transmission slot, cells
+without a live TLP) are undefined in both models, so states differing only in
+stale values are one state.
+
+2. Message Model
+================
+
+2.1 Contents
+------------
+
+Every port is both a source and an egress. A source enqueues a TLP of any
+class to any egress, including its own port. The switch never sends a
+received TLP back out of its port, but the queue has no rule that depends on
+this, so the model is a superset. Each egress keeps a posted, a non-posted and
+a completion list, first in first out, and the counters ``P_enq[e][s]`` and
+``P_deq[e][s]`` modulo a small stamp width. An egress launches any valid,
+eligible head whose class has a partner credit, which covers every choice of
+the weighted round robin. A launched TLP occupies the port until its end beat
+is accepted, and only then are its credits returned to ``ret_src``. The
+partner returns each header credit it has consumed at any later time. One port may go down
+once per run.
+
+The sizes are listed in the following table.
+
+===================================== =====
+Parameter                             Value
+===================================== =====
+Ports (each a source and an egress)   2
+TLPs issued per source                2
+Posted header credits per source      2
+Other header credits per source       1 each
+Partner header credits per class      1
+Stamp modulus (counters start at 2)   3
+Link-downs per run                    1
+===================================== =====
+
+The stamp counters start one below the wrap, so every run with a posted TLP
+wraps them.
+
+2.2 Messages and states
+-----------------------
+
+Every message is checked against the state it finds. A message that the state
+does not expect stops the run with an error, as the following table shows.
+
+======================== ======================== ===============================
+Message                  Expected state           Error otherwise
+======================== ======================== ===============================
+Enqueue                  List below its depth     Enqueue to a full list
+Launch of a TLP          TLP queued               Launch of a TLP not queued
+Launch of a UR           Request answered by a    Launch of a UR completion in an
+completion               queued UR completion     unexpected state
+End beat                 TLP or UR in flight      Delivered twice
+Flush of a list head     TLP queued               Flushed TLP not queued
+Flush of a cut TLP       TLP in flight            Cut TLP not in flight
+Flush of a UR completion UR queued or in flight   Unexpected state
+Credit return to source  Credit outstanding       Credit returned with none
+                                                  outstanding
+======================== ======================== ===============================
+
+2.3 Link-down and flush
+-----------------------
+
+Link-down of port f clears its partner credits and stops its receive stream.
+A TLP that ingress f received whole before link-down may still be enqueued
+afterwards, which the model represents by one TLP left in decode. The flush
+starts when that TLP has been enqueued. It then removes, in any order, the TLP
+cut in mid-transmission and the heads of f's three lists, including TLPs
+enqueued to f after link-down. Each is handled as follows:
+
+* A posted TLP is dropped and counted, and its credits are returned. One
+  taken from a list also advances ``P_deq[f][src]``.
+* A non-posted TLP is answered by a UR completion, enqueued to the completion
+  list of the requester's port s with ``stamp_src`` f, stamp ``P_enq[s][f]``,
+  ``ret_src`` s and ``ret_cls`` non-posted.
+* A completion is dropped and its credits are returned. A UR completion
+  dropped here still answers its request.
+
+The link returns when f's lists are empty and nothing is in flight or in
+decode, and the partner's credits are then restored as by InitFC.
+
+3. Pipeline Model
+=================
+
+3.1 Contents
+------------
+
+The pipeline model is one egress port with its posted, non-posted and
+completion lists, two ingress sources and three head cells. All cells map to one descriptor
+bank, which is the worst case for bank conflicts. One rule is one clock
+cycle, and its parameters are the inputs of that cycle: a new request from
+each source (posted, non-posted, or a completion with or without Relaxed
+Ordering), the winner when both sources want one list, which list's RAM write
+goes first, the launch and a partner UpdateFC.
+
+The steps of one cycle are listed in the following table.
+
+===== ===================================================================
+Step  Action
+===== ===================================================================
+1     A read issued in the previous cycle loads the head flops
+2     Launch of a valid, eligible head with a partner credit (registered
+      credit count), dequeue, RAM read of the launched head's slot when
+      the list holds another descriptor
+3     Enqueue arbitration, one enqueue per list: an enqueue to a list that
+      is empty after this cycle's dequeue loads the head flops, any other
+      writes the tail's slot if the bank is free
+4     Partner credit return, consumption and stamp counters registered
+5     Head cell of the previous cycle's launch freed
+===== ===================================================================
+
+A request raised by a source takes the lowest free cell and is held until its
+enqueue is accepted. A freed cell is reused at once, which is the hardest case
+for stale descriptor slots.
+
+The sizes are listed in the following table.
+
+================================= ==========================
+Parameter                         Value
+================================= ==========================
+Sources                           2
+TLPs per source                   2
+Head cells (one bank)             3
+Lists                             posted, non-posted,
+                                  completion
+Partner header credits per class  1
+Stamp modulus (counters start 3)  4
+================================= ==========================
+
+3.2 Timing checked
+------------------
+
+The model follows the timing of the design specification. A head loaded by the
+bypass is valid the cycle after its enqueue. A dequeue in cycle t reads the
+next descriptor in t, the data returns in t+1 and the head is valid in t+2.
+A credit consumed in cycle t is seen by the credit check in t+1. A posted
+launch in cycle t is seen by the stamp compare in t+1, and a posted enqueue
+in cycle t by the stamp of an enqueue in t+1. Eligibility is computed in the
+cycle of the launch from the head flops and these counters.
+
+4. Properties
+=============
+
+The invariants and error checks of the message model are listed in the
+following table.
+
+========================================= ==================================================
+Property                                  Check
+========================================= ==================================================
+Posted, non-posted, completion order      At each end beat, no TLP leaves before an earlier
+                                          TLP of the same source and egress that it must not
+                                          pass (interface specification, section 7)
+UR completion order                       No UR completion leaves before a posted TLP or a
+                                          completion from the flushed port to the same
+                                          egress that was received before the UR was made
+No TLP lost or duplicated                 Every TLP is in exactly one list, slot or decode
+                                          stage, or finished
+Every non-posted answered once            At quiescence every request is delivered, answered
+                                          by a delivered UR completion, or answered by a UR
+                                          completion dropped at its own port
+Credits returned once, to the right       Credits held per source and class equal the TLPs
+source                                    of that source still stored, at every state
+Stamps consistent                         ``P_enq - P_deq`` is at most the number of posted
+                                          TLPs queued, and zero at quiescence
+Posted drops counted                      The drop count equals the posted TLPs flushed
+Deadlock                                  No stuck state. Some rule is enabled wherever
+                                          anything is queued, in flight or in decode
+========================================= ==================================================
+
+Every rule but the final idle rule moves a TLP forward or returns a credit,
+so the state graph has no cycle. Freedom from stuck states therefore also
+proves that quiescence is reached from every state.
+
+An idle cycle is always possible in the pipeline model, so stuck states do
+not arise there. Its progress rests on the invariants that no descriptor is
+stranded and that a head is blocked only by an earlier posted TLP.
+
+The properties of the pipeline model are listed in the following table.
+
+========================================= ==================================================
+Property                                  Check
+========================================= ==================================================
+No descriptor stranded                    A list is empty exactly when its reference queue is
+FIFO, nothing lost or duplicated          Every launch and every head load is the oldest
+                                          descriptor of the reference queue
+RAM links                                 The slot of each queued descriptor holds its
+                                          successor, and the tail is the newest descriptor
+No stale descriptor                       A head load never reads an unwritten slot
+Freed head never relaunched               A launched head's cell is live and its TLP queued
+Requests and completions behind posted    No non-posted launch, and no completion launch
+                                          without Relaxed Ordering, while an earlier posted
+                                          TLP of its source is queued
+Stamp exact                               A head with no earlier posted TLP of its source
+                                          queued, or a completion head with Relaxed
+                                          Ordering, is eligible
+No credit overdrawn                       No launch without a partner credit, with launches
+                                          in consecutive cycles
+========================================= ==================================================
+
+5. Results
+==========
+
+The results of ``make model`` are listed in the following table.
+
+================= ====== =========== ============ =======
+Model             Result States      Rules fired  Check
+================= ====== =========== ============ =======
+ordering_msg      pass   2,800,318   9,456,278    70 s
+ordering_pipe     pass   59,394      2,574,150    15 s
+================= ====== =========== ============ =======
+
+The check times were measured on eight threads. Translation and compilation
+add about 45 s per model, so the whole target takes about three minutes. The
+message model uses symmetry reduction over the two ports.
+
+6. Decisions
+============
+
+The specification left the following points open. The models check them as
+decided here.
+
+1. A non-posted or completion head is eligible when
+   ``(P_enq - stamp) mod 2^11 >= (P_enq - P_deq) mod 2^11`` for its
+   ``stamp_src``. The compare is exact while fewer than 2^11 posted TLPs from
+   one source to one egress are stored, which the 1024-cell store ensures. A
+   test for equality of ``P_deq`` and the stamp is wrong (counterexamples 2
+   and 6).
+2. ``P_deq[e][s]`` advances when a posted TLP leaves its list, by launch or by
+   the flush. A TLP cut in mid-transmission was counted at its launch and is
+   not counted again by the flush (counterexamples 3 and 4).
+3. The UR completion of a flushed request has ``stamp_src`` equal to the
+   flushed port, its stamp taken from ``P_enq`` of the requester's port and
+   the flushed port when it is enqueued, ``ret_src`` equal to the requester,
+   ``ret_cls`` non-posted and the request's data credits (counterexamples 5
+   and 7). Its ``ro`` bit is 0, so it never passes a posted TLP from the
+   flushed port.
+4. The flush of port f makes no UR completion until ingress f has enqueued
+   every TLP it received before link-down (counterexample 8). The flush
+   handles the cut TLP and the three list heads in any order.
+5. A UR completion enqueued to a port that is itself being flushed is dropped
+   like any completion. Its request counts as answered and its non-posted
+   credit is returned.
+6. A dequeue read takes the descriptor bank first. An enqueue that needs the
+   bank in a cycle with a read, or behind another list's write, is not ready
+   and holds its request. An enqueue that loads the head flops needs no bank.
+7. A list is empty after this cycle's dequeue when it holds no head, is not
+   loading one, and either is not dequeued or its launched head is its tail.
+   A list whose next head is being read is not empty, and an enqueue then
+   writes the tail's slot (counterexample 1).
+8. A list holds one descriptor when its head's cell equals its tail cell, and
+   a dequeue then issues no read.
+9. ``o_head_eligible`` is computed in the cycle of use from the head flops
+   and the registered counters, never registered apart from the head, because
+   a head loaded in one cycle must not launch on the eligibility of the head
+   before it.
+10. The egress credit check uses the credit count of csw_fc, in which a
+    consumption in cycle t shows in t+1, with no further register between
+    them (counterexample 9).
+
+7. Findings
+===========
+
+Both models pass with the decisions of section 6. Each alternative that the
+decisions rule out was run as a variant of the model and fails, and its
+counterexample is listed in section 8.
+
+The queue reads the launched head's slot in the launch cycle, so the queue
+itself needs the head cell no longer after launch. A variant of the pipeline
+model that frees the head cell in the launch cycle passes. The egress still
+holds the head cell to the end beat, because the flush reaches a cut TLP
+through it (design review record, DR-06).
+
+One list launches at most once every two cycles, because the next head is
+valid two cycles after a dequeue. Only the bypass lets one list launch in
+consecutive cycles. A port whose TLPs are all one beat long and of one class
+therefore reaches half its beat rate.
+
+With two or more egress ports reading one bank in one cycle, a dequeue read
+can lose the bank to another port's read. The model has one egress port and
+does not check the bound of three cycles from a dequeue to the next head for
+that case.
+
+8. Counterexamples and Tests
+============================
+
+Each counterexample below is the shortest failing trace of a model variant.
+Each is a directed test of the queue or the switch, with the stimulus and the
+expected result. Port numbers are those of the switch.
+
+1. **Bypass decided before the dequeue (DR-03).** The bypass was taken only
+   for a list empty at the start of the cycle. Stimulus: one posted TLP A is
+   enqueued to an empty list. In the cycle A launches, the next posted TLP B
+   is enqueued to the same list. The variant wrote B into A's
+   slot and marked the list empty, stranding B. Expected: B is head the cycle
+   after its enqueue and is launched once, after A. Repeat with B enqueued 2,
+   1 and 0 cycles before A's launch and 1, 2 and 3 cycles after it, with a
+   freed cell reused at once.
+2. **Stamp compared for equality (pipeline).** Stimulus: a non-posted TLP from
+   port 1 to port 0 waits for non-posted credits. A posted TLP from port 1 to
+   port 0 is enqueued behind it and launches. Non-posted credits then return.
+   Expected: the non-posted TLP launches. The variant left it ineligible for
+   ever.
+3. **Cut posted TLP counted twice.** Stimulus: a posted TLP from port 1 is in
+   mid-transmission on port 3 when port 3's link goes down. After link-up,
+   port 3's posted credits are held at zero while port 1 sends a posted write
+   and then a memory read to port 3, and posted credits return after 1,000
+   cycles. Expected: the read leaves port 3 after the write. The variant left
+   ``P_deq`` one ahead of the posted TLPs dequeued, which fails the stamp
+   invariant, so that a read stamped behind the next write is eligible at
+   once.
+4. **Dropped posted TLPs not counted.** Stimulus: a posted TLP from port 1 is
+   queued for port 3 with posted credits held at zero, and port 3's link goes
+   down. After link-up port 1 sends a memory read to port 3. Expected: the
+   read is forwarded. The variant left ``P_deq`` one behind, which fails the
+   stamp invariant and would block the read for ever.
+5. **UR stamped against the requester.** Stimulus: port 0's posted credits are
+   held at zero while the endpoint on port 3 sends a posted write to port 0. A
+   memory read from port 0 waits in port 3's non-posted list, and port 3's
+   link goes down. Posted credits return after 1,000 cycles. Expected: the UR
+   completion leaves port 0 after the write. The variant sent it first.
+6. **Equality compare at the message level.** Stimulus: as in test 5, then a
+   posted write from port 3 to port 0 is enqueued after the UR completion and
+   leaves first, because the UR completion waits for completion credits.
+   Expected: the UR completion leaves once its credits return. The variant
+   deadlocked.
+7. **UR credits returned to the flushed port (DR-04).** Stimulus: a memory
+   read from port 0 waits in port 3's non-posted list, and port 3's link goes
+   down. Expected: when the UR completion's last beat is accepted on port 0,
+   port 0's non-posted header limit grows by one and no limit of port 3
+   changes. The variant returned the credit to port 3.
+8. **Flush ahead of the ingress pipeline.** Stimulus: a memory read from port
+   0 waits in port 3's non-posted list with port 0's posted credits held at
+   zero. Port 3's link goes down one cycle after the last beat of a posted
+   write from port 3 to port 0 is accepted. Expected: the UR completion
+   leaves port 0 after that write. The variant made the UR completion before
+   the write was enqueued and sent it first.
+9. **Credits seen one cycle late (pipeline).** The credit check saw a
+   consumption two cycles after it. Stimulus: port 3 has one posted header
+   credit. Posted TLP A is enqueued to port 3's empty posted list, and posted
+   TLP B is enqueued in the cycle A launches, so the bypass makes B head the
+   next cycle. Expected: B waits for the partner's UpdateFC. The variant
+   launched B in the cycle after A and overdrew the credit.
+
+9. Limits
+=========
+
+The models leave out the following, which the RTL tests and the formal runs
+must cover:
+
+* data credits and TLP lengths (every TLP takes one header credit),
+* the weighted round robin weights (any eligible head may launch),
+* more than two ports, more than one link-down, and the upstream link-down,
+  which resets the switch,
+* the ingress decode pipeline beyond the one TLP left in decode at
+  link-down, and ingress-generated UR completions,
+* Relaxed Ordering on UR completions, which decision 3 sets to 0,
+* more than one egress port reading one descriptor bank (section 7),
+* runs longer than two TLPs per source. A pipeline model with three TLPs per
+  source and three lists ran past five minutes and was cut down to two. With
+  two lists and three TLPs per source it passes in seconds.
