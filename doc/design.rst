@@ -67,11 +67,37 @@ first two cells, a reader can request one cell per cycle along a chain. Each
 bank serves one access per cycle, granted round robin among six writers and
 six readers (five egress ports and the discard engine).
 
-Readers free cells through ``i_free_valid`` and ``i_free_cell`` (two per
-reader per cycle). The egress frees every cell but the head after reading it,
-and the head cell when the TLP's last beat has been accepted. A chain that is
-dropped is given to the discard engine (``i_disc_*``: head cell, second cell,
-number of cells), which walks it through the link RAM and frees each cell.
+Cells are freed through the bank arbiter. Each read request carries an
+operation (``i_rd_op``, type ``rd_op_e``), and the operations are listed in the
+following table.
+
+================== ============ ============= ==============
+Operation          RAM access   Data returned Cell freed
+================== ============ ============= ==============
+``RD_READ``        yes          yes           no
+``RD_READ_FREE``   yes          yes           at the grant
+``RD_FREE``        no           no            at the grant
+================== ============ ============= ==============
+
+An ``RD_FREE`` still takes its bank's grant for the cycle. Each bank therefore
+frees at most one cell per cycle, and the free map has one write port per
+bank. A cell freed at its grant is marked free at the next clock edge and
+reaches a writer's preallocation four cycles after the grant at the earliest,
+so it cannot be rewritten before its read data has been registered. An
+assertion checks that no cell is written within ``RD_LAT`` cycles of its free.
+
+The egress reads the head cell with ``RD_READ`` and every other cell with
+``RD_READ_FREE``. The head cell stays owned until the TLP's last beat has been
+accepted and is then freed with ``RD_FREE``. The head free waits in a
+two-entry queue and goes ahead of the egress's reads. The descriptor's credits
+are returned (``o_ret_*``) in the cycle after the head free is granted. While
+the queue is full the egress launches no TLP and holds back any end beat.
+
+A chain that is dropped is given to the discard engine (``i_disc_*``: head
+cell, second cell, number of cells). The engine reads cells 1, 3, 5 and so on
+with ``RD_READ_FREE`` to follow the links, and frees the other cells with
+``RD_FREE``, one operation per cycle. The last cell of the chain needs no link
+and is always freed with ``RD_FREE``.
 
 The free map is one flop per cell, reset to all free, so the store is usable in
 the first cycle after reset. Allocation never finds the free map empty,
@@ -227,9 +253,12 @@ ports 1 to 4. Dword enables come from the descriptor's dword count. The next
 TLP's first two cells come from its descriptor, so TLPs follow each other
 without a gap.
 
-The head cell is freed, and the descriptor's credits returned (``o_ret_*``),
-when the last beat has been accepted. Budget: a head valid in cycle h gives
-``o_tx_valid`` in cycle h+4 at the latest on an idle port.
+The head cell is freed through the store once the last beat has been
+accepted, and the descriptor's credits are returned (``o_ret_*``) in the cycle
+after that free is granted (section 2). The prefetch buffer holds 4 cells on
+port 0 and 3 cells on ports 1 to 4, and up to four launched TLPs are tracked.
+Budget: a head valid in cycle h gives ``o_tx_valid`` in cycle h+4 at the
+latest on an idle port.
 
 7. Configuration Space
 ======================

@@ -28,13 +28,12 @@ module csw_egress
 
   // Cell reader
   output logic                                   o_rd_req,
+  output rd_op_e                                 o_rd_op,
   output logic [CELL_W-1:0]                      o_rd_cell,
   input  logic                                   i_rd_gnt,
   input  logic                                   i_rd_valid,
   input  logic [CELL_BITS-1:0]                   i_rd_data,
   input  link_t                                  i_rd_link,
-  output logic [1:0]                             o_free_valid,
-  output logic [1:0][CELL_W-1:0]                 o_free_cell,
 
   // Credit return to the source
   output logic                                   o_ret_valid,
@@ -66,6 +65,8 @@ module csw_egress
   localparam int DWC_W      = 4;
   localparam int CELL_ENT_W = CELL_BITS + 2 + DWC_W;
   localparam int TLP_ENT_W  = CELL_W + SRC_W + 2 + TLP_DCRED_W;
+  localparam int HEAD_SLOTS = 2;
+  localparam int HEAD_CNT_W = $clog2(HEAD_SLOTS + 1);
 
   if ((PORT_ID == 0) != WIDE) begin : g_bad_width
     $error("csw_egress: port 0 takes full cells per beat, ports 1 to 4 half cells");
@@ -116,6 +117,7 @@ module csw_egress
 
   logic               pend_valid_r;
   logic               tlp_room;
+  logic               head_room;
 
   always_comb begin
     for (int c = 0; c < NUM_CLS; c++) begin
@@ -126,9 +128,9 @@ module csw_egress
     end
   end
 
-  // A launch waits for a free pending slot and TLP slot, both registered, so
-  // the read grant never reaches o_deq in the same cycle.
-  assign launch_room = i_link_up && !pend_valid_r && tlp_room;
+  // A launch waits for a free pending slot, TLP slot and head-free slot, all
+  // registered, so the read grant never reaches o_deq in the same cycle.
+  assign launch_room = i_link_up && !pend_valid_r && tlp_room && head_room;
   assign launch      = launch_room && (cls_ready != '0);
 
   // Rotating priority from the class holding the turn
@@ -208,7 +210,6 @@ module csw_egress
   logic [RD_LAT-1:0]              tag_last_r;
   logic [RD_LAT-1:0]              tag_want_r;
   logic [RD_LAT-1:0][DWC_W-1:0]   tag_dwc_r;
-  logic [RD_LAT-1:0][CELL_W-1:0]  tag_cell_r;
 
   logic                        reader_free;
   logic                        load_pend;
@@ -221,7 +222,10 @@ module csw_egress
 
   logic                        link_next;
   logic                        rd_room;
+  logic                        rd_want;
   logic                        rd_take;
+  logic                        head_free_req;
+  logic [CELL_W-1:0]           head_free_cell;
   logic                        addr_pop;
   logic                        addr_push;
   logic [BUF_CNT_W-1:0]        buf_count;
@@ -275,9 +279,22 @@ module csw_egress
   end
 
   assign rd_room   = (buf_count + inflight) < BUF_CNT_W'(BUF_CELLS);
-  assign o_rd_req  = rd_room && ((addr_cnt_r != '0) || link_next);
-  assign o_rd_cell = (addr_cnt_r != '0) ? addr_q_r[0] : i_rd_link.next1;
-  assign rd_take   = o_rd_req && i_rd_gnt;
+  assign rd_want   = rd_room && ((addr_cnt_r != '0) || link_next);
+  assign rd_take   = rd_want && !head_free_req && i_rd_gnt;
+
+  // One request port, a waiting head free goes first
+  always_comb begin
+    o_rd_req  = head_free_req || rd_want;
+    o_rd_op   = RD_READ_FREE;
+    o_rd_cell = (addr_cnt_r != '0) ? addr_q_r[0] : i_rd_link.next1;
+    if (head_free_req) begin
+      o_rd_op   = RD_FREE;
+      o_rd_cell = head_free_cell;
+    end else if (rd_first_r) begin
+      o_rd_op   = RD_READ;
+    end
+  end
+
   assign addr_pop  = rd_take && (addr_cnt_r != '0);
   assign addr_push = link_next && !(rd_take && (addr_cnt_r == '0));
 
@@ -341,13 +358,11 @@ module csw_egress
       tag_last_r[s]  <= tag_last_r[s-1];
       tag_want_r[s]  <= tag_want_r[s-1];
       tag_dwc_r[s]   <= tag_dwc_r[s-1];
-      tag_cell_r[s]  <= tag_cell_r[s-1];
     end
     tag_first_r[0] <= rd_first_r;
     tag_last_r[0]  <= (rd_left_r == CELL_CNT_W'(1));
     tag_want_r[0]  <= rd_take && (rd_left_r >= CELL_CNT_W'(3));
     tag_dwc_r[0]   <= (rd_left_r == CELL_CNT_W'(1)) ? rd_dw_last_r : FULL_CELL;
-    tag_cell_r[0]  <= o_rd_cell;
   end
 
   // ===========================================================================
@@ -369,10 +384,6 @@ module csw_egress
   logic                      tlp_pop;
   logic [TLP_ENT_W-1:0]      tlp_entry;
   logic [TLP_CNT_W-1:0]      tlp_count;
-  logic [CELL_W-1:0]         tlp_cell0;
-  logic [SRC_W-1:0]          tlp_ret_src;
-  logic [1:0]                tlp_ret_cls;
-  logic [TLP_DCRED_W-1:0]    tlp_ret_data;
 
   assign cap_valid = tag_valid_r[RD_LAT-1];
   assign cap_entry = {i_rd_data,
@@ -417,26 +428,33 @@ module csw_egress
     .o_count (tlp_count)
   );
 
-  assign {tlp_cell0, tlp_ret_src, tlp_ret_cls, tlp_ret_data} = tlp_entry;
-
   // ===========================================================================
   // TX stream
   // ===========================================================================
   logic                   drop_now;
   logic [TLP_CNT_W-1:0]   drop_cnt_r;
+  logic                   beat_ready;
+  logic                   beat_hold;
   logic                   beat_take;
   logic                   beat_eop;
   logic                   cell_done;
+  logic                   head_full;
 
   // Every TLP launched before a link-down is discarded whole, because its
   // credits were taken from the old partner and part of it may already have
   // gone out. Beats are drained with tx_valid low.
   assign drop_now  = !i_link_up || (drop_cnt_r != '0);
-  assign beat_take = buf_valid && (drop_now || i_tx_ready);
-  assign buf_pop   = beat_take && cell_done;
-  assign tlp_pop   = beat_take && beat_eop;
 
-  assign o_tx_valid = buf_valid && !drop_now;
+  // TLPs already launched can end while the head-free slots are full, so an
+  // end beat is held back until a slot drains. The slots fill only on this
+  // port's own end beats, so a beat already presented is never withdrawn.
+  assign beat_hold  = beat_eop && head_full;
+  assign beat_ready = buf_valid && !beat_hold;
+  assign beat_take  = beat_ready && (drop_now || i_tx_ready);
+  assign buf_pop    = beat_take && cell_done;
+  assign tlp_pop    = beat_take && beat_eop;
+
+  assign o_tx_valid = beat_ready && !drop_now;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -493,50 +511,71 @@ module csw_egress
   end
 
   // ===========================================================================
-  // Cell frees and credit return
+  // Head free and credit return
   // ===========================================================================
-  logic                free_body_r;
-  logic [CELL_W-1:0]   free_body_cell_r;
-  logic                tlp_done_r;
-  logic [CELL_W-1:0]   done_cell0_r;
-  logic [SRC_W-1:0]    done_src_r;
-  logic [1:0]          done_cls_r;
-  logic [TLP_DCRED_W-1:0] done_data_r;
+  // The head cell stays owned until the end beat is accepted. Its free then
+  // waits here for a grant, and the credits go back only once it is granted.
+  logic                   head_valid;
+  logic [TLP_ENT_W-1:0]   head_entry;
+  logic                   head_take;
+  logic [HEAD_CNT_W-1:0]  head_count;
+  logic [SRC_W-1:0]       head_ret_src;
+  logic [1:0]             head_ret_cls;
+  logic [TLP_DCRED_W-1:0] head_ret_data;
+
+  logic                   ret_valid_r;
+  logic [SRC_W-1:0]       ret_src_r;
+  logic [1:0]             ret_cls_r;
+  logic [TLP_DCRED_W-1:0] ret_data_r;
+
+  csw_fifo #(
+    .WIDTH (TLP_ENT_W),
+    .DEPTH (HEAD_SLOTS)
+  ) u_head_free (
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_valid (tlp_pop),
+    .o_ready (head_room),
+    .i_data  (tlp_entry),
+    .o_valid (head_valid),
+    .i_ready (head_take),
+    .o_data  (head_entry),
+    .o_count (head_count)
+  );
+
+  assign {head_free_cell, head_ret_src, head_ret_cls, head_ret_data} = head_entry;
+
+  assign head_free_req = head_valid;
+  assign head_take     = head_free_req && i_rd_gnt;
+  assign head_full     = !head_room;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_body_r <= 1'b0;
-      tlp_done_r  <= 1'b0;
+      ret_valid_r <= 1'b0;
     end else begin
-      free_body_r <= cap_valid && !tag_first_r[RD_LAT-1];
-      tlp_done_r  <= tlp_pop;
+      ret_valid_r <= head_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    free_body_cell_r <= tag_cell_r[RD_LAT-1];
-    if (tlp_pop) begin
-      done_cell0_r <= tlp_cell0;
-      done_src_r   <= tlp_ret_src;
-      done_cls_r   <= tlp_ret_cls;
-      done_data_r  <= tlp_ret_data;
+    if (head_take) begin
+      ret_src_r  <= head_ret_src;
+      ret_cls_r  <= head_ret_cls;
+      ret_data_r <= head_ret_data;
     end
   end
 
-  assign o_free_valid = {tlp_done_r, free_body_r};
-  assign o_free_cell  = {done_cell0_r, free_body_cell_r};
-
-  assign o_ret_valid = tlp_done_r;
-  assign o_ret_src   = done_src_r;
-  assign o_ret_cls   = done_cls_r;
-  assign o_ret_data  = done_data_r;
+  assign o_ret_valid = ret_valid_r;
+  assign o_ret_src   = ret_src_r;
+  assign o_ret_cls   = ret_cls_r;
+  assign o_ret_data  = ret_data_r;
 
   // verilator lint_off UNUSEDSIGNAL
   // Ordering fields are used by the queue, and the link's own length fields
   // are only checked by assertions
   logic unused_inputs;
   assign unused_inputs = ^{i_head_desc, launch_desc, i_rd_link, i_rd_valid, buf_ready_unused,
-                           tlp_valid};
+                           tlp_valid, head_count};
   // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
@@ -578,7 +617,7 @@ module csw_egress
   a_rd_valid_tag : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_valid == tag_valid_r[RD_LAT-1]);
   a_rd_within_tlp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req |-> (rd_left_r != '0));
+    rd_want |-> (rd_left_r != '0));
   a_addr_q_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     addr_cnt_r <= 2'd2);
   a_load_empty_q : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -612,21 +651,20 @@ module csw_egress
   a_sop_pairing : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tx_valid && i_tx_ready |-> (o_tx_sop == !in_tlp_r));
 
-  // Head cells freed once each, in launch order
+  // Head cells freed once each, in launch order, never by a body read
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       heads_q.delete();
     end else begin
-      if (o_free_valid[1]) begin
-        a_slot_with_free : assert ($past(tlp_valid));
-        a_head_free_once : assert (heads_q.size() != 0 && heads_q[0] == o_free_cell[1]);
+      if (o_rd_req && i_rd_gnt && o_rd_op == RD_FREE) begin
+        a_head_free_once : assert (heads_q.size() != 0 && heads_q[0] == o_rd_cell);
         if (heads_q.size() != 0) begin
           void'(heads_q.pop_front());
         end
       end
-      if (o_free_valid[0]) begin
+      if (o_rd_req && i_rd_gnt && o_rd_op == RD_READ_FREE) begin
         foreach (heads_q[i]) begin
-          a_body_not_head : assert (heads_q[i] != o_free_cell[0]);
+          a_body_not_head : assert (heads_q[i] != o_rd_cell);
         end
       end
       if (launch) begin
@@ -635,8 +673,17 @@ module csw_egress
     end
   end
 
-  a_free_with_ret : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_free_valid[1] == o_ret_valid);
+  // Read operations and head-free slots
+  a_ret_after_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ret_valid == $past(head_take));
+  a_head_read_op : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req && !head_free_req |-> (o_rd_op == RD_READ) == rd_first_r);
+  a_head_free_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_free_req |-> o_rd_req && o_rd_op == RD_FREE);
+  a_head_slot_push : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tlp_pop |-> head_room);
+  a_head_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_free_req && !i_rd_gnt |=> head_free_req && $stable(head_free_cell));
 `endif
 
 endmodule

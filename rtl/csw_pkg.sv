@@ -27,6 +27,13 @@ package csw_pkg;
   localparam int PREALLOC    = 3;                  // cells held ahead by each writer
   localparam int RD_LAT      = 2;                  // read grant to read data valid
 
+  // Store reader operations
+  typedef enum logic [1:0] {
+    RD_READ      = 2'd0,
+    RD_READ_FREE = 2'd1,
+    RD_FREE      = 2'd2
+  } rd_op_e;
+
   // Sources: ingress ports 0 to NUM_PORTS-1, then the local writer
   localparam int NUM_SRC     = NUM_PORTS + 1;
   localparam int SRC_W       = 3;

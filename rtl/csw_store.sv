@@ -24,14 +24,13 @@ module csw_store
   output logic [NW-1:0]                          o_wr_gnt,
 
   // Cell readers: egress ports
-  input  logic [PORTS-1:0]                   i_rd_req,
-  input  logic [PORTS-1:0][CELL_W-1:0]       i_rd_cell,
-  output logic [PORTS-1:0]                   o_rd_gnt,
-  output logic [PORTS-1:0]                   o_rd_valid,
-  output logic [PORTS-1:0][CELL_BITS-1:0]    o_rd_data,
-  output link_t [PORTS-1:0]                  o_rd_link,
-  input  logic [PORTS-1:0][1:0]              i_free_valid,
-  input  logic [PORTS-1:0][1:0][CELL_W-1:0]  i_free_cell,
+  input  logic [PORTS-1:0]                       i_rd_req,
+  input  rd_op_e [PORTS-1:0]                     i_rd_op,
+  input  logic [PORTS-1:0][CELL_W-1:0]           i_rd_cell,
+  output logic [PORTS-1:0]                       o_rd_gnt,
+  output logic [PORTS-1:0]                       o_rd_valid,
+  output logic [PORTS-1:0][CELL_BITS-1:0]        o_rd_data,
+  output link_t [PORTS-1:0]                      o_rd_link,
 
   // Chain discard: ingress ports, then csw_err
   input  logic [NW-1:0]                          i_disc_valid,
@@ -53,13 +52,14 @@ module csw_store
   localparam int READERS = PORTS + 1;              // egress ports, then discard
   localparam int REQS    = NW + READERS;
   localparam int DISC    = PORTS;
-  localparam int FREES   = 2 * PORTS + 2;
 
   // ===========================================================================
   // Requests
   // ===========================================================================
   logic                           disc_rd_req;
+  rd_op_e                         disc_rd_op;
   logic [CELL_W-1:0]              disc_rd_cell;
+  rd_op_e [READERS-1:0]           rd_op;
 
   logic [REQS-1:0]                req;
   logic [REQS-1:0][CELL_W-1:0]    req_cell;
@@ -67,9 +67,22 @@ module csw_store
   logic [BANKS-1:0][REQS-1:0]     bank_req;
   logic [BANKS-1:0][REQS-1:0]     bank_gnt;
   logic [REQS-1:0]                gnt;
+  logic [REQS-1:0]                req_access;
+  logic [REQS-1:0]                req_free;
 
   assign req      = {disc_rd_req, i_rd_req, i_wr_req};
   assign req_cell = {disc_rd_cell, i_rd_cell, i_wr_cell};
+  assign rd_op    = {disc_rd_op, i_rd_op};
+
+  // Writers always reach the macro and never free
+  always_comb begin
+    req_access = '1;
+    req_free   = '0;
+    for (int r = 0; r < READERS; r++) begin
+      req_access[NW+r] = (rd_op[r] != RD_FREE);
+      req_free[NW+r]   = (rd_op[r] != RD_READ);
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < REQS; i++) begin
@@ -95,6 +108,8 @@ module csw_store
   // ===========================================================================
   logic [BANKS-1:0][CELL_BITS-1:0] bank_data;
   link_t [BANKS-1:0]               bank_link;
+  logic [BANKS-1:0]                bank_free_valid;
+  logic [BANKS-1:0][ROW_W-1:0]     bank_free_row;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     csw_store_bank #(
@@ -102,15 +117,19 @@ module csw_store
       .WRITERS (NW),
       .ROWS    (ROWS)
     ) u_bank (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_req     (bank_req[b]),
-      .i_row     (req_row),
-      .i_wr_data (i_wr_data),
-      .i_wr_link (i_wr_link),
-      .o_gnt     (bank_gnt[b]),
-      .o_rd_data (bank_data[b]),
-      .o_rd_link (bank_link[b])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (bank_req[b]),
+      .i_row        (req_row),
+      .i_access     (req_access),
+      .i_free       (req_free),
+      .i_wr_data    (i_wr_data),
+      .i_wr_link    (i_wr_link),
+      .o_gnt        (bank_gnt[b]),
+      .o_rd_data    (bank_data[b]),
+      .o_rd_link    (bank_link[b]),
+      .o_free_valid (bank_free_valid[b]),
+      .o_free_row   (bank_free_row[b])
     );
   end
 
@@ -128,7 +147,7 @@ module csw_store
       stage_valid_r <= '0;
       ret_valid_r   <= '0;
     end else begin
-      stage_valid_r <= gnt[NW+:READERS];
+      stage_valid_r <= gnt[NW+:READERS] & req_access[NW+:READERS];
       ret_valid_r   <= stage_valid_r;
     end
   end
@@ -155,9 +174,6 @@ module csw_store
   // ===========================================================================
   // Chain discard
   // ===========================================================================
-  logic [1:0]             disc_free_valid;
-  logic [1:0][CELL_W-1:0] disc_free_cell;
-
   csw_store_discard #(
     .SOURCES (NW)
   ) u_discard (
@@ -169,28 +185,20 @@ module csw_store
     .i_disc_cells (i_disc_cells),
     .o_disc_ready (o_disc_ready),
     .o_rd_req     (disc_rd_req),
+    .o_rd_op      (disc_rd_op),
     .o_rd_cell    (disc_rd_cell),
     .i_rd_gnt     (gnt[NW+DISC]),
     .i_rd_valid   (ret_valid_r[DISC]),
-    .i_rd_link    (ret_link_r[DISC]),
-    .o_free_valid (disc_free_valid),
-    .o_free_cell  (disc_free_cell)
+    .i_rd_link    (ret_link_r[DISC])
   );
 
   // ===========================================================================
   // Allocation and free map
   // ===========================================================================
-  logic [FREES-1:0]             free_valid;
-  logic [FREES-1:0][CELL_W-1:0] free_cell;
-
-  assign free_valid = {i_free_valid, disc_free_valid};
-  assign free_cell  = {i_free_cell, disc_free_cell};
-
   csw_store_alloc #(
     .WRITERS (NW),
     .CELLS   (CELLS),
-    .BANKS   (BANKS),
-    .FREES   (FREES)
+    .BANKS   (BANKS)
   ) u_alloc (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -198,8 +206,8 @@ module csw_store
     .o_pre_valid  (o_pre_valid),
     .i_pop_req    (i_wr_req & i_wr_pop),
     .i_pop        (o_wr_gnt & i_wr_pop),
-    .i_free_valid (free_valid),
-    .i_free_cell  (free_cell),
+    .i_free_valid (bank_free_valid),
+    .i_free_row   (bank_free_row),
     .o_free_count (o_free_count)
   );
 
@@ -209,20 +217,37 @@ module csw_store
 `ifndef SYNTHESIS
   localparam int ID_W = $clog2(CELLS);
 
-  // Shadow of cells held by chains and of cells written since allocation
-  logic [CELLS-1:0]   owned_sh;
-  logic [CELLS-1:0]   written_sh;
-  logic [REQS-1:0]    id_range_bad;
-  logic [READERS-1:0] read_unwritten;
-  logic [NW-1:0]      write_unowned;
-  logic [NW-1:0]      pop_owned;
-  logic [FREES-1:0]   free_unowned;
+  // Shadow of cells held by chains, of cells written since allocation, and of
+  // cells freed by a read whose data is still on its way out
+  logic [CELLS-1:0]              owned_sh;
+  logic [CELLS-1:0]              written_sh;
+  logic [CELLS-1:0]              freed_now;
+  logic [RD_LAT-1:0][CELLS-1:0]  freed_recent_sh;
+  logic [REQS-1:0]               id_range_bad;
+  logic [READERS-1:0]            read_unwritten;
+  logic [READERS-1:0]            free_unowned;
+  logic [NW-1:0]                 write_unowned;
+  logic [NW-1:0]                 pop_owned;
+  logic [NW-1:0]                 reuse_in_flight;
+  logic [BANKS-1:0]              bank_free_bad;
+
+  always_comb begin
+    freed_now = '0;
+    for (int r = 0; r < READERS; r++) begin
+      if (gnt[NW+r] && req_free[NW+r]) begin
+        freed_now[req_cell[NW+r][ID_W-1:0]] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owned_sh   <= '0;
-      written_sh <= '0;
+      owned_sh        <= '0;
+      written_sh      <= '0;
+      freed_recent_sh <= '0;
     end else begin
+      owned_sh   <= owned_sh & ~freed_now;
+      written_sh <= written_sh & ~freed_now;
       for (int w = 0; w < NW; w++) begin
         if (o_wr_gnt[w]) begin
           written_sh[i_wr_cell[w][ID_W-1:0]] <= 1'b1;
@@ -231,12 +256,7 @@ module csw_store
           end
         end
       end
-      for (int i = 0; i < FREES; i++) begin
-        if (free_valid[i]) begin
-          owned_sh[free_cell[i][ID_W-1:0]]   <= 1'b0;
-          written_sh[free_cell[i][ID_W-1:0]] <= 1'b0;
-        end
-      end
+      freed_recent_sh <= {freed_recent_sh[RD_LAT-2:0], freed_now};
     end
   end
 
@@ -245,14 +265,20 @@ module csw_store
       id_range_bad[i] = req[i] && (32'(req_cell[i]) >= CELLS);
     end
     for (int r = 0; r < READERS; r++) begin
-      read_unwritten[r] = gnt[NW+r] && !written_sh[req_cell[NW+r][ID_W-1:0]];
+      read_unwritten[r] = gnt[NW+r] && req_access[NW+r] && !written_sh[req_cell[NW+r][ID_W-1:0]];
+      free_unowned[r]   = gnt[NW+r] && req_free[NW+r] && !owned_sh[req_cell[NW+r][ID_W-1:0]];
     end
     for (int w = 0; w < NW; w++) begin
       write_unowned[w] = o_wr_gnt[w] && !i_wr_pop[w] && !owned_sh[i_wr_cell[w][ID_W-1:0]];
       pop_owned[w]     = o_wr_gnt[w] && i_wr_pop[w] && owned_sh[i_wr_cell[w][ID_W-1:0]];
+      reuse_in_flight[w] = 1'b0;
+      for (int k = 0; k < RD_LAT; k++) begin
+        reuse_in_flight[w] = reuse_in_flight[w]
+                        || (o_wr_gnt[w] && freed_recent_sh[k][i_wr_cell[w][ID_W-1:0]]);
+      end
     end
-    for (int i = 0; i < FREES; i++) begin
-      free_unowned[i] = free_valid[i] && !owned_sh[free_cell[i][ID_W-1:0]];
+    for (int b = 0; b < BANKS; b++) begin
+      bank_free_bad[b] = bank_free_valid[b] != |(bank_gnt[b] & req_free);
     end
   end
 
@@ -271,6 +297,13 @@ module csw_store
     32'($countones(owned_sh)) + 32'(o_free_count) == CELLS);
   a_grant_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (gnt & ~req) == '0);
+  a_bank_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    bank_free_bad == '0);
+
+  // A cell freed at its read grant is written again only after its data has
+  // been registered, so the allocation pipeline must stay longer than RD_LAT.
+  a_reuse_after_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reuse_in_flight == '0);
 
   for (genvar w = 0; w < NW; w++) begin : g_writer_check
     a_pop_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -282,9 +315,11 @@ module csw_store
 
   for (genvar r = 0; r < PORTS; r++) begin : g_reader_check
     a_read_latency : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_gnt[r] |-> ##RD_LAT o_rd_valid[r]);
+      o_rd_gnt[r] && i_rd_op[r] != RD_FREE |-> ##RD_LAT o_rd_valid[r]);
     a_read_return : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_valid[r] |-> $past(o_rd_gnt[r], RD_LAT));
+      o_rd_valid[r] |-> $past(o_rd_gnt[r] && i_rd_op[r] != RD_FREE, RD_LAT));
+    a_rd_op_legal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_req[r] |-> i_rd_op[r] inside {RD_READ, RD_READ_FREE, RD_FREE});
   end
 `endif
 

@@ -8,8 +8,8 @@ module csw_store_alloc
   parameter int  WRITERS = 6,
   parameter int  CELLS   = 1024,
   parameter int  BANKS   = 4,
-  parameter int  FREES   = 12,
-  localparam int COUNT_W = CELL_W + 1
+  localparam int COUNT_W = CELL_W + 1,
+  localparam int ROW_W   = $clog2(CELLS / BANKS)
 ) (
   input  logic                                         i_clk,
   input  logic                                         i_rst_n,
@@ -19,8 +19,8 @@ module csw_store_alloc
   input  logic [WRITERS-1:0]                           i_pop_req,
   input  logic [WRITERS-1:0]                           i_pop,
 
-  input  logic [FREES-1:0]                             i_free_valid,
-  input  logic [FREES-1:0][CELL_W-1:0]                 i_free_cell,
+  input  logic [BANKS-1:0]                             i_free_valid,
+  input  logic [BANKS-1:0][ROW_W-1:0]                  i_free_row,
 
   output logic [COUNT_W-1:0]                           o_free_count
 );
@@ -29,7 +29,6 @@ module csw_store_alloc
   // Geometry
   // ===========================================================================
   localparam int ROWS       = CELLS / BANKS;
-  localparam int ROW_W      = $clog2(ROWS);
   localparam int BANK_W     = $clog2(BANKS);
   localparam int GROUP_ROWS = (ROWS > 16) ? 16 : ROWS;
   localparam int GROUPS     = ROWS / GROUP_ROWS;
@@ -252,31 +251,6 @@ module csw_store_alloc
   // ===========================================================================
   // Map and count update
   // ===========================================================================
-  // Free ids are predecoded into two one-hot halves, so each map bit costs
-  // one AND-OR term per source rather than a chain of indexed writes.
-  localparam int ID_W     = $clog2(CELLS);
-  localparam int LO_W     = (ID_W > 4) ? 4 : ID_W;
-  localparam int LO_LINES = 1 << LO_W;
-  localparam int HI_LINES = CELLS / LO_LINES;
-
-  logic [LO_LINES-1:0][FREES-1:0] free_lo;
-  logic [HI_LINES-1:0][FREES-1:0] free_hi;
-  logic [CELLS-1:0]               free_set;
-
-  always_comb begin
-    for (int i = 0; i < FREES; i++) begin
-      for (int l = 0; l < LO_LINES; l++) begin
-        free_lo[l][i] = i_free_valid[i] && (i_free_cell[i][LO_W-1:0] == LO_W'(l));
-      end
-      for (int h = 0; h < HI_LINES; h++) begin
-        free_hi[h][i] = (i_free_cell[i] >> LO_W) == CELL_W'(h);
-      end
-    end
-    for (int c = 0; c < CELLS; c++) begin
-      free_set[c] = |(free_hi[c/LO_LINES] & free_lo[c%LO_LINES]);
-    end
-  end
-
   always_comb begin
     logic [COUNT_W-1:0] freed;
     logic [COUNT_W-1:0] popped;
@@ -284,14 +258,14 @@ module csw_store_alloc
     for (int b = 0; b < BANKS; b++) begin
       for (int r = 0; r < ROWS; r++) begin
         free_nxt[b][r] = (free_r[b][r] && !(load[b] && pick_row[b] == ROW_W'(r)))
-                      || free_set[r*BANKS+b];
+                      || (i_free_valid[b] && i_free_row[b] == ROW_W'(r));
       end
     end
 
     freed  = '0;
     popped = '0;
-    for (int i = 0; i < FREES; i++) begin
-      freed = freed + COUNT_W'(i_free_valid[i]);
+    for (int b = 0; b < BANKS; b++) begin
+      freed = freed + COUNT_W'(i_free_valid[b]);
     end
     for (int w = 0; w < WRITERS; w++) begin
       popped = popped + COUNT_W'(i_pop[w]);
@@ -357,6 +331,7 @@ module csw_store_alloc
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  localparam int ID_W         = $clog2(CELLS);
   localparam int REFILL_BOUND = 64;
 
   logic [CELLS-1:0]   map_flat;
@@ -364,8 +339,7 @@ module csw_store_alloc
   logic               held_twice;
   logic [COUNT_W-1:0] held_count;
   logic [COUNT_W-1:0] cand_count;
-  logic [FREES-1:0]   free_bad;
-  logic               free_repeat;
+  logic [BANKS-1:0]   free_bad;
   logic [WRITERS-1:0] refill_late;
   int                 short_cycles [WRITERS];
 
@@ -396,14 +370,9 @@ module csw_store_alloc
       end
     end
 
-    free_repeat = 1'b0;
-    for (int i = 0; i < FREES; i++) begin
-      free_bad[i] = i_free_valid[i]
-                 && (map_flat[i_free_cell[i][ID_W-1:0]] || held_map[i_free_cell[i][ID_W-1:0]]);
-      for (int j = i + 1; j < FREES; j++) begin
-        free_repeat = free_repeat
-                   || (i_free_valid[i] && i_free_valid[j] && i_free_cell[i] == i_free_cell[j]);
-      end
+    for (int b = 0; b < BANKS; b++) begin
+      free_bad[b] = i_free_valid[b] && (free_r[b][i_free_row[b]]
+                 || held_map[ID_W'(cell_id(BANK_W'(b), i_free_row[b]))]);
     end
   end
 
@@ -435,8 +404,6 @@ module csw_store_alloc
     free_count_r <= COUNT_W'(CELLS));
   a_free_owned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     free_bad == '0);
-  a_free_distinct : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !free_repeat);
   a_refill : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     refill_late == '0);
 

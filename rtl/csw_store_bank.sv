@@ -15,12 +15,17 @@ module csw_store_bank
 
   input  logic [REQS-1:0]                   i_req,
   input  logic [REQS-1:0][ROW_W-1:0]        i_row,
+  input  logic [REQS-1:0]                   i_access,
+  input  logic [REQS-1:0]                   i_free,
   input  logic [WRITERS-1:0][CELL_BITS-1:0] i_wr_data,
   input  link_t [WRITERS-1:0]               i_wr_link,
   output logic [REQS-1:0]                   o_gnt,
 
   output logic [CELL_BITS-1:0]              o_rd_data,
-  output link_t                             o_rd_link
+  output link_t                             o_rd_link,
+
+  output logic                              o_free_valid,
+  output logic [ROW_W-1:0]                  o_free_row
 );
 
   // ===========================================================================
@@ -45,7 +50,8 @@ module csw_store_bank
   logic [CELL_BITS-1:0] ram_wdata;
   link_t                ram_wlink;
 
-  assign ram_ce = |o_gnt;
+  // A free-only grant holds the bank for its cycle without a macro access
+  assign ram_ce = |(o_gnt & i_access);
   assign ram_we = |o_gnt[WRITERS-1:0];
 
   // One-hot AND-OR keeps the grant to macro pin path shallow
@@ -61,6 +67,12 @@ module csw_store_bank
       ram_wlink = ram_wlink | ({LINK_BITS{o_gnt[w]}} & i_wr_link[w]);
     end
   end
+
+  // ===========================================================================
+  // Bank-local free
+  // ===========================================================================
+  assign o_free_valid = |(o_gnt & i_free);
+  assign o_free_row   = ram_addr;
 
   // ===========================================================================
   // Cell and link RAMs
@@ -96,7 +108,11 @@ module csw_store_bank
   a_one_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(o_gnt));
   a_no_idle_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    |i_req |-> ram_ce);
+    |i_req |-> ram_ce || o_free_valid);
+  a_writer_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_req[WRITERS-1:0] & ~i_access[WRITERS-1:0]) == '0);
+  a_writer_no_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_req[WRITERS-1:0] & i_free[WRITERS-1:0]) == '0);
 `endif
 
 endmodule

@@ -17,22 +17,35 @@ module csw_store_discard
   output logic [SOURCES-1:0]                  o_disc_ready,
 
   output logic                                o_rd_req,
+  output rd_op_e                              o_rd_op,
   output logic [CELL_W-1:0]                   o_rd_cell,
   input  logic                                i_rd_gnt,
   input  logic                                i_rd_valid,
   // verilator lint_off UNUSEDSIGNAL
   // The walk takes cell ids only, the count bounds it
-  input  link_t                               i_rd_link,
+  input  link_t                               i_rd_link
   // verilator lint_on UNUSEDSIGNAL
-
-  output logic [1:0]                          o_free_valid,
-  output logic [1:0][CELL_W-1:0]              o_free_cell
 );
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  localparam int QUEUE_DEPTH = 2;
+
+  logic                                   walk_valid_r;
+  logic [CELL_W-1:0]                      walk_cell_r;
+  logic                                   wait_r;
+  logic [CELL_CNT_W-1:0]                  left_r;
+  logic [QUEUE_DEPTH-1:0][CELL_W-1:0]     queue_r;
+  logic [1:0]                             count_r;
+
+  logic                                   idle;
+
+  assign idle = !walk_valid_r && !wait_r && (count_r == '0);
 
   // ===========================================================================
   // Source selection
   // ===========================================================================
-  logic                  busy_r;
   logic [SOURCES-1:0]    source_gnt;
   logic                  accept;
   logic [CELL_W-1:0]     take_cell0;
@@ -45,12 +58,12 @@ module csw_store_discard
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
     .i_req     (i_disc_valid),
-    .i_advance (!busy_r),
+    .i_advance (idle),
     .o_gnt     (source_gnt)
   );
 
-  assign o_disc_ready = busy_r ? '0 : source_gnt;
-  assign accept       = !busy_r && |i_disc_valid;
+  assign o_disc_ready = idle ? source_gnt : '0;
+  assign accept       = idle && |i_disc_valid;
 
   always_comb begin
     take_cell0 = '0;
@@ -66,85 +79,80 @@ module csw_store_discard
   // ===========================================================================
   // Link walk
   // ===========================================================================
-  // left_r counts the cells beyond walk_cell_r still to be found. Each link
-  // read names two of them, so the walk reads cells 1, 3, 5 and so on, and the
-  // next read is issued in the cycle the link comes back.
-  logic                  wait_r;
-  logic [CELL_W-1:0]     walk_cell_r;
-  logic [CELL_CNT_W-1:0] left_r;
-  logic                  walk_on;
-  logic                  walk_done;
+  // left_r counts the cells not yet named. The walk reads the links of cells
+  // 1, 3, 5 and so on with RD_READ_FREE, and queues cells 0, 2, 4 for RD_FREE.
+  // The next walk read goes out in the cycle the link comes back.
+  logic                  link_back;
+  logic                  two_named;
+  logic [CELL_CNT_W-1:0] left_now;
+  logic                  walk_now;
+  logic [CELL_W-1:0]     walk_cell;
+  logic                  walk_go;
+  logic                  walk_take;
+  logic                  free_take;
 
-  assign walk_on   = i_rd_valid && left_r > CELL_CNT_W'(2);
-  assign walk_done = i_rd_valid && left_r <= CELL_CNT_W'(2);
-  assign o_rd_req  = busy_r && (!wait_r || walk_on);
-  assign o_rd_cell = walk_on ? i_rd_link.next1 : walk_cell_r;
+  assign link_back = i_rd_valid;
+  assign two_named = link_back && (left_r >= CELL_CNT_W'(2));
+  assign left_now  = left_r - (two_named ? CELL_CNT_W'(2) : CELL_CNT_W'(link_back));
+  assign walk_now  = walk_valid_r || two_named;
+  assign walk_cell = walk_valid_r ? walk_cell_r : i_rd_link.next1;
+
+  // A walk read waits while the queue could not take the cell its link names,
+  // which bounds the queue at two.
+  assign walk_go   = walk_now && (32'(count_r) + 32'(link_back) <= 1);
 
   // ===========================================================================
-  // Frees
+  // Requests
   // ===========================================================================
-  // A read cell is freed only after its read has been granted, because a
-  // reallocated cell could otherwise be rewritten under the walk.
-  logic [1:0]              free_valid_r;
-  logic [1:0][CELL_W-1:0]  free_cell_r;
-  logic [1:0]              free_valid_nxt;
-  logic [1:0][CELL_W-1:0]  free_cell_nxt;
+  assign o_rd_req  = walk_go || (count_r != '0);
+  assign o_rd_cell = walk_go ? walk_cell : queue_r[0];
+  assign walk_take = walk_go && i_rd_gnt;
+  assign free_take = !walk_go && (count_r != '0) && i_rd_gnt;
 
+  // The last named cell needs no link, so it is freed without a RAM access
   always_comb begin
-    free_valid_nxt = '0;
-    free_cell_nxt  = free_cell_r;
-    if (accept) begin
-      free_valid_nxt[0] = 1'b1;
-      free_cell_nxt[0]  = take_cell0;
-      free_valid_nxt[1] = (take_cells == CELL_CNT_W'(2));
-      free_cell_nxt[1]  = take_cell1;
-    end else if (i_rd_valid) begin
-      free_valid_nxt[0] = 1'b1;
-      free_cell_nxt[0]  = i_rd_link.next0;
-      free_valid_nxt[1] = (left_r == CELL_CNT_W'(2)) || (walk_on && i_rd_gnt);
-      free_cell_nxt[1]  = i_rd_link.next1;
-    end else if (o_rd_req && i_rd_gnt) begin
-      free_valid_nxt[0] = 1'b1;
-      free_cell_nxt[0]  = walk_cell_r;
+    o_rd_op = RD_FREE;
+    if (walk_go && (left_now != '0)) begin
+      o_rd_op = RD_READ_FREE;
     end
   end
-
-  assign o_free_valid = free_valid_r;
-  assign o_free_cell  = free_cell_r;
 
   // ===========================================================================
   // Registers
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      busy_r       <= 1'b0;
+      walk_valid_r <= 1'b0;
       wait_r       <= 1'b0;
       left_r       <= '0;
-      free_valid_r <= '0;
+      count_r      <= '0;
+    end else if (accept) begin
+      walk_valid_r <= (take_cells >= CELL_CNT_W'(2));
+      wait_r       <= 1'b0;
+      left_r       <= (take_cells >= CELL_CNT_W'(2)) ? take_cells - CELL_CNT_W'(2) : '0;
+      count_r      <= 2'd1;
     end else begin
-      free_valid_r <= free_valid_nxt;
-      if (accept) begin
-        busy_r <= (take_cells > CELL_CNT_W'(2));
-        wait_r <= 1'b0;
-        left_r <= take_cells - CELL_CNT_W'(2);
-      end else begin
-        if (walk_done) begin
-          busy_r <= 1'b0;
-        end
-        if (i_rd_valid) begin
-          left_r <= left_r - CELL_CNT_W'(2);
-        end
-        wait_r <= (o_rd_req && i_rd_gnt) || (wait_r && !i_rd_valid);
-      end
+      walk_valid_r <= walk_now && !walk_take;
+      wait_r       <= walk_take ? (left_now != '0) : (wait_r && !link_back);
+      left_r       <= left_now;
+      count_r      <= count_r - 2'(free_take) + 2'(link_back);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    free_cell_r <= free_cell_nxt;
     if (accept) begin
       walk_cell_r <= take_cell1;
-    end else if (walk_on) begin
-      walk_cell_r <= i_rd_link.next1;
+      queue_r[0]  <= take_cell0;
+    end else begin
+      if (walk_now && !walk_take) begin
+        walk_cell_r <= walk_cell;
+      end
+      if (free_take) begin
+        queue_r[0] <= queue_r[1];
+      end
+      if (link_back) begin
+        queue_r[count_r - 2'(free_take)] <= i_rd_link.next0;
+      end
     end
   end
 
@@ -155,13 +163,17 @@ module csw_store_discard
   a_cells_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept |-> take_cells != '0 && take_cells <= CELL_CNT_W'(MAX_CELLS));
   a_return_awaited : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_valid |-> busy_r && wait_r);
-  a_one_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req && i_rd_gnt |-> !wait_r || i_rd_valid);
+    i_rd_valid |-> wait_r);
+  a_one_walk_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_go |-> !wait_r || link_back);
   a_read_latency : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req && i_rd_gnt |=> !i_rd_valid ##1 i_rd_valid);
-  a_frees_distinct : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    &free_valid_r |-> free_cell_r[0] != free_cell_r[1]);
+    o_rd_req && i_rd_gnt && o_rd_op == RD_READ_FREE |=> !i_rd_valid ##1 i_rd_valid);
+  a_queue_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(count_r) - 32'(free_take) + 32'(link_back) <= QUEUE_DEPTH);
+  a_link_named : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    link_back |-> left_r != '0);
+  a_walk_read_op : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req && !walk_go |-> o_rd_op == RD_FREE);
   for (genvar s = 0; s < SOURCES; s++) begin : g_source_check
     a_source_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_disc_valid[s] && !o_disc_ready[s] |=> i_disc_valid[s]

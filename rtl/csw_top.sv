@@ -405,13 +405,12 @@ module csw_top
 
   // Cell readers
   logic [NUM_PORTS-1:0]                            rd_req;
+  rd_op_e [NUM_PORTS-1:0]                          rd_op;
   logic [NUM_PORTS-1:0][CELL_W-1:0]                rd_cell;
   logic [NUM_PORTS-1:0]                            rd_gnt;
   logic [NUM_PORTS-1:0]                            rd_valid;
   logic [NUM_PORTS-1:0][CELL_BITS-1:0]             rd_data;
   link_t [NUM_PORTS-1:0]                           rd_link;
-  logic [NUM_PORTS-1:0][1:0]                       free_valid;
-  logic [NUM_PORTS-1:0][1:0][CELL_W-1:0]           free_cell;
 
   // Credit return on departure
   logic [NUM_PORTS-1:0]                            egr_ret_valid;
@@ -547,13 +546,12 @@ module csw_top
     .i_wr_pop     (wr_pop),
     .o_wr_gnt     (wr_gnt),
     .i_rd_req     (rd_req),
+    .i_rd_op      (rd_op),
     .i_rd_cell    (rd_cell),
     .o_rd_gnt     (rd_gnt),
     .o_rd_valid   (rd_valid),
     .o_rd_data    (rd_data),
     .o_rd_link    (rd_link),
-    .i_free_valid (free_valid),
-    .i_free_cell  (free_cell),
     .i_disc_valid (disc_valid),
     .i_disc_cell0 (disc_cell0),
     .i_disc_cell1 (disc_cell1),
@@ -640,13 +638,12 @@ module csw_top
       .o_tx_cons_cls   (tx_cons_cls[0]),
       .o_tx_cons_data  (tx_cons_data[0]),
       .o_rd_req        (rd_req[0]),
+      .o_rd_op         (rd_op[0]),
       .o_rd_cell       (rd_cell[0]),
       .i_rd_gnt        (rd_gnt[0]),
       .i_rd_valid      (rd_valid[0]),
       .i_rd_data       (rd_data[0]),
       .i_rd_link       (rd_link[0]),
-      .o_free_valid    (free_valid[0]),
-      .o_free_cell     (free_cell[0]),
       .o_ret_valid     (egr_ret_valid[0]),
       .o_ret_src       (egr_ret_src[0]),
       .o_ret_cls       (egr_ret_cls[0]),
@@ -679,13 +676,12 @@ module csw_top
       .o_tx_cons_cls   (tx_cons_cls[p]),
       .o_tx_cons_data  (tx_cons_data[p]),
       .o_rd_req        (rd_req[p]),
+      .o_rd_op         (rd_op[p]),
       .o_rd_cell       (rd_cell[p]),
       .i_rd_gnt        (rd_gnt[p]),
       .i_rd_valid      (rd_valid[p]),
       .i_rd_data       (rd_data[p]),
       .i_rd_link       (rd_link[p]),
-      .o_free_valid    (free_valid[p]),
-      .o_free_cell     (free_cell[p]),
       .o_ret_valid     (egr_ret_valid[p]),
       .o_ret_src       (egr_ret_src[p]),
       .o_ret_cls       (egr_ret_cls[p]),

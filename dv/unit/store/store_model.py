@@ -15,6 +15,12 @@ CNT_W      = 5
 LINK_BITS  = 25
 RD_LAT     = 2
 MAX_CELLS  = 17
+OP_W       = 2
+
+# Reader operations
+RD_READ      = 0
+RD_READ_FREE = 1
+RD_FREE      = 2
 
 
 def pack_link(next0, next1, last, dw_count):
@@ -195,6 +201,9 @@ class Writer:
 # Reader agent, reads a chain one cell per cycle through its links
 # -----------------------------------------------------------------------------
 class Reader:
+    """Egress-like reader: RD_READ for the head, RD_READ_FREE for the rest, and
+    RD_FREE of the head once every cell of the chain has come back."""
+
     def __init__(self, env, index):
         self.env        = env
         self.index      = index
@@ -207,9 +216,11 @@ class Reader:
         self.frees      = deque()
         self.stall_rate = 0.0
         self.reads      = 0
+        self.head_frees = 0
         self.request    = None
         self.grant_cycles  = []
         self.return_cycles = []
+        self.free_cycles   = []
 
     def busy(self):
         return self.chain is not None or self.queue or self.inflight or self.frees \
@@ -224,18 +235,30 @@ class Reader:
             self.next_index = 0
             self.returned[id(self.chain)] = [self.chain, 0]
         self.request = None
-        chain = self.chain
-        if chain is None or self.env.rng.random() < self.stall_rate:
+        if self.env.rng.random() < self.stall_rate:
             return None
-        if self.next_index in self.known:
-            self.request = self.known[self.next_index]
+        # A waiting head free goes ahead of the reads, as in the egress
+        if self.frees:
+            self.request = (self.frees[0], RD_FREE)
+        elif self.chain is not None and self.next_index in self.known:
+            op = RD_READ if self.next_index == 0 else RD_READ_FREE
+            self.request = (self.known[self.next_index], op)
         return self.request
 
     def granted(self, cycle):
-        chain = self.chain
-        cell = self.request
+        cell, op = self.request
         self.request = None
-        expect = self.env.model.read(cell)
+        model = self.env.model
+        if op == RD_FREE:
+            self.frees.popleft()
+            self.free_cycles.append(cycle)
+            self.head_frees += 1
+            model.free(cell)
+            return
+        chain = self.chain
+        expect = model.read(cell)
+        if op == RD_READ_FREE:
+            model.free(cell)
         self.inflight.append((cycle + RD_LAT, chain, self.next_index, cell, expect))
         self.reads += 1
         self.grant_cycles.append(cycle)
@@ -269,20 +292,12 @@ class Reader:
         if chain is self.chain:
             self.known.setdefault(index + 1, next0)
             self.known.setdefault(index + 2, next1)
-        if index > 0:
-            self.frees.append(cell)
         entry = self.returned[id(chain)]
         entry[1] += 1
         if entry[1] == chain.n:
             self.frees.append(chain.cells[0])
             del self.returned[id(chain)]
             self.env.chains_read += 1
-
-    def drive_frees(self):
-        count = min(2, len(self.frees))
-        if count and self.env.rng.random() < self.stall_rate:
-            count = 0
-        return [self.frees.popleft() for _ in range(count)]
 
 
 # -----------------------------------------------------------------------------

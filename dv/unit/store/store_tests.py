@@ -9,8 +9,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotb.types import Logic
 
-from store_model import (CELL_BITS, CELL_W, CNT_W, LINK_BITS, PREALLOC, CheckError,
-                         Discarder, Reader, StoreModel, Writer, pack, unpack)
+from store_model import (CELL_BITS, CELL_W, CNT_W, LINK_BITS, OP_W, PREALLOC, RD_FREE,
+                         CheckError, Discarder, Reader, StoreModel, Writer, pack, unpack)
 
 
 def value(signal):
@@ -73,7 +73,7 @@ class StoreEnv:
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
         for name in ("i_wr_req", "i_wr_cell", "i_wr_data", "i_wr_link", "i_wr_pop",
-                     "i_rd_req", "i_rd_cell", "i_free_valid", "i_free_cell",
+                     "i_rd_req", "i_rd_op", "i_rd_cell",
                      "i_disc_valid", "i_disc_cell0", "i_disc_cell1", "i_disc_cells"):
             getattr(dut, name).value = 0
         dut.i_rst_n.value = 0
@@ -115,19 +115,12 @@ class StoreEnv:
         dut.i_wr_link.value = pack([x[2] if x else 0 for x in wr], LINK_BITS)
         dut.i_wr_pop.value  = pack([int(bool(x and x[3])) for x in wr], 1)
 
-        # Drive readers and their frees
+        # Drive readers, an idle reader shows a random operation
         rd = [r.drive() for r in self.readers]
         dut.i_rd_req.value  = pack([int(x is not None) for x in rd], 1)
-        dut.i_rd_cell.value = pack([x if x is not None else 0 for x in rd], CELL_W)
-        frees = [r.drive_frees() for r in self.readers]
-        free_valid = []
-        free_cell  = []
-        for cells in frees:
-            for k in range(2):
-                free_valid.append(int(k < len(cells)))
-                free_cell.append(cells[k] if k < len(cells) else 0)
-        dut.i_free_valid.value = pack(free_valid, 1)
-        dut.i_free_cell.value  = pack(free_cell, CELL_W)
+        dut.i_rd_cell.value = pack([x[0] if x else self.rng.randrange(self.cells) for x in rd],
+                                   CELL_W)
+        dut.i_rd_op.value   = pack([x[1] if x else self.rng.randrange(3) for x in rd], OP_W)
 
         # Drive discard sources
         disc = [d.drive() for d in self.discarders]
@@ -153,9 +146,6 @@ class StoreEnv:
                     model.fail(f"reader {r} granted without a request")
                 else:
                     reader.granted(self.cycle)
-        for cells in frees:
-            for cell in cells:
-                model.free(cell)
         for s, source in enumerate(self.discarders):
             if (ready >> s) & 1 and disc[s] is not None:
                 source.accepted()

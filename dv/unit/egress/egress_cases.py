@@ -1,0 +1,423 @@
+# =============================================================================
+# egress_cases.py : csw_egress smoke tests against a store model
+# =============================================================================
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+from unit_run import DESC, pack, unpack
+
+# -----------------------------------------------------------------------------
+# Figures from the specification
+# -----------------------------------------------------------------------------
+CELL_DW      = 8
+CELLS        = 1024
+NUM_CLS      = 3
+RD_LAT       = 2
+MAX_CELLS    = 17
+MAX_DWORDS   = 133
+HEAD_LATENCY = 4
+
+RD_READ, RD_READ_FREE, RD_FREE = 0, 1, 2
+OP_NAMES = {RD_READ: "RD_READ", RD_READ_FREE: "RD_READ_FREE", RD_FREE: "RD_FREE"}
+
+
+def value(signal) -> int:
+    return int(signal.value)
+
+
+def link_word(next0: int, next1: int, last: bool, dw_count: int) -> int:
+    return (next0 << 15) | (next1 << 5) | (int(last) << 4) | dw_count
+
+
+class CheckError(AssertionError):
+    pass
+
+
+# -----------------------------------------------------------------------------
+# TLPs and the store model
+# -----------------------------------------------------------------------------
+class Tlp:
+    def __init__(self, number: int, cls: int, dwords: int, cells: list, rng: random.Random):
+        self.number   = number
+        self.cls      = cls
+        self.dwords   = dwords
+        self.cells    = cells
+        self.data     = [rng.getrandbits(32) for _ in range(dwords)]
+        self.tx_data  = rng.randrange(33)
+        self.ret      = dict(ret_src=rng.randrange(6), ret_cls=cls, ret_data=rng.randrange(64))
+        self.eop_cycle  = None
+        self.free_cycle = None
+
+    def desc(self) -> int:
+        cell1 = self.cells[1] if len(self.cells) > 1 else 0
+        return pack(DESC, dict(cell0=self.cells[0], cell1=cell1, dwords=self.dwords,
+                               tx_data=self.tx_data, **self.ret))
+
+    def cell_dwords(self, index: int) -> int:
+        return min(CELL_DW, self.dwords - index * CELL_DW)
+
+    def beats(self, beat_dw: int) -> list:
+        """Expected (dwords, sop, eop) per beat."""
+        out = []
+        for index in range(len(self.cells)):
+            words = self.data[index * CELL_DW:(index + 1) * CELL_DW]
+            for start in range(0, len(words), beat_dw):
+                out.append(words[start:start + beat_dw])
+        return [(words, k == 0, k == len(out) - 1) for k, words in enumerate(out)]
+
+
+class StoreModel:
+    """Cells with their data and links, ownership, and the reader port."""
+
+    def __init__(self, rng: random.Random):
+        self.rng      = rng
+        self.free     = list(range(CELLS))
+        self.rng.shuffle(self.free)
+        self.mem      = {}
+        self.owner    = {}
+        self.errors   = []
+        self.returns  = deque()
+
+    def fail(self, text: str):
+        self.errors.append(text)
+        raise CheckError(text)
+
+    def store(self, tlp: Tlp):
+        for index, cell in enumerate(tlp.cells):
+            words = tlp.data[index * CELL_DW:(index + 1) * CELL_DW]
+            data = 0
+            for d in range(CELL_DW):
+                word = words[d] if d < len(words) else self.rng.getrandbits(32)
+                data |= word << (32 * d)
+            next0 = tlp.cells[index + 1] if index + 1 < len(tlp.cells) else 0
+            next1 = tlp.cells[index + 2] if index + 2 < len(tlp.cells) else 0
+            last = index == len(tlp.cells) - 1
+            self.mem[cell] = (data, link_word(next0, next1, last, tlp.cell_dwords(index)))
+            self.owner[cell] = (tlp, index)
+
+    def take(self, count: int) -> list:
+        cells = self.free[:count]
+        del self.free[:count]
+        return cells
+
+    def granted(self, cycle: int, cell: int, op: int):
+        if cell not in self.owner:
+            self.fail(f"{OP_NAMES[op]} of cell {cell} not owned, cycle {cycle}")
+        if op != RD_FREE:
+            self.returns.append((cycle + RD_LAT, cell, self.mem[cell]))
+        if op != RD_READ:
+            del self.owner[cell]
+            del self.mem[cell]
+            self.free.append(cell)
+
+
+# -----------------------------------------------------------------------------
+# Environment
+# -----------------------------------------------------------------------------
+class EgressEnv:
+    def __init__(self, dut, seed: int):
+        self.dut        = dut
+        self.beat_dw    = int(dut.BEAT_DW.value)
+        self.rng        = random.Random(seed)
+        self.store      = StoreModel(self.rng)
+        self.lists      = [deque() for _ in range(NUM_CLS)]
+        self.launched   = deque()
+        self.sending    = deque()
+        self.beat_index = 0
+        self.freeing    = deque()
+        self.returning  = deque()
+        self.cycle      = 0
+        self.number     = 0
+        self.gnt_rate   = 1.0
+        self.free_rate  = None
+        self.ready_rate = 1.0
+        self.done       = 0
+        self.first_valid = None
+        self.ops        = {RD_READ: 0, RD_READ_FREE: 0, RD_FREE: 0}
+        self.max_freeing = 0
+        self.read_log   = {}
+        self.to_add     = 0
+        self.eop_holds  = 0
+        self.add_cells  = None
+
+    async def reset(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        dut.i_rst_n.value = 0
+        self.drive_idle()
+        for _ in range(4):
+            await RisingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+
+    def drive_idle(self):
+        dut = self.dut
+        dut.i_head_valid.value    = 0
+        dut.i_head_eligible.value = 0
+        dut.i_head_desc.value     = 0
+        dut.i_tx_hdr_inf.value    = (1 << NUM_CLS) - 1
+        dut.i_tx_data_inf.value   = (1 << NUM_CLS) - 1
+        dut.i_tx_hdr_avail.value  = 0
+        dut.i_tx_data_avail.value = 0
+        dut.i_rd_gnt.value        = 0
+        dut.i_rd_valid.value      = 0
+        dut.i_rd_data.value       = 0
+        dut.i_rd_link.value       = 0
+        dut.i_link_up.value       = 1
+        dut.i_tx_ready.value      = 0
+
+    def add_tlp(self, cls=None, cells=None):
+        cls = self.rng.randrange(NUM_CLS) if cls is None else cls
+        if cells is None:
+            dwords = self.rng.randint(3, MAX_DWORDS)
+        else:
+            dwords = self.rng.randint((cells - 1) * CELL_DW + 1, min(cells * CELL_DW, MAX_DWORDS))
+            dwords = max(dwords, 3)
+        count = (dwords + CELL_DW - 1) // CELL_DW
+        tlp = Tlp(self.number, cls, dwords, self.store.take(count), self.rng)
+        self.number += 1
+        self.store.store(tlp)
+        self.lists[cls].append(tlp)
+        return tlp
+
+    def busy(self) -> bool:
+        return self.to_add or any(self.lists) or self.launched or self.sending or self.freeing \
+            or self.returning or self.store.returns
+
+    # -------------------------------------------------------------------------
+    # One cycle
+    # -------------------------------------------------------------------------
+    async def step(self):
+        dut   = self.dut
+        store = self.store
+        await FallingEdge(dut.i_clk)
+        self.cycle += 1
+
+        # New TLPs while the store has room for the largest
+        if self.to_add and len(store.free) >= MAX_CELLS:
+            cells = self.add_cells() if self.add_cells else None
+            self.add_tlp(cells=cells)
+            self.to_add -= 1
+
+        # List heads
+        valid = 0
+        descs = []
+        for c in range(NUM_CLS):
+            if self.lists[c]:
+                valid |= 1 << c
+                descs.append(self.lists[c][0].desc())
+            else:
+                descs.append(self.rng.getrandbits(sum(w for _, w in DESC)))
+        dut.i_head_valid.value    = valid
+        dut.i_head_eligible.value = (1 << NUM_CLS) - 1
+        dut.i_head_desc.value     = pack_descs(descs)
+
+        # Read return, junk when idle
+        if store.returns and store.returns[0][0] == self.cycle:
+            _, cell, (data, link) = store.returns.popleft()
+            dut.i_rd_valid.value = 1
+            dut.i_rd_data.value  = data
+            dut.i_rd_link.value  = link
+        else:
+            dut.i_rd_valid.value = 0
+            dut.i_rd_data.value  = self.rng.getrandbits(256)
+            dut.i_rd_link.value  = self.rng.getrandbits(25)
+        ready = int(self.rng.random() < self.ready_rate)
+        dut.i_tx_ready.value = ready
+        await Timer(1, unit="ps")
+
+        # Reader port, granted at random to model bank contention
+        if value(dut.o_rd_req):
+            rate = self.gnt_rate
+            if self.free_rate is not None and value(dut.o_rd_op) == RD_FREE:
+                rate = self.free_rate
+            grant = self.rng.random() < rate
+            dut.i_rd_gnt.value = int(grant)
+            if grant:
+                self.on_grant(value(dut.o_rd_cell), value(dut.o_rd_op))
+        else:
+            dut.i_rd_gnt.value = 0
+
+        # Launches
+        deq = value(dut.o_deq)
+        if deq:
+            cls = deq.bit_length() - 1
+            if deq != 1 << cls or not self.lists[cls]:
+                store.fail(f"dequeue {deq:#x} with heads {valid:#x}")
+            tlp = self.lists[cls].popleft()
+            if not value(dut.o_tx_cons_valid) or value(dut.o_tx_cons_cls) != cls \
+                    or value(dut.o_tx_cons_data) != tlp.tx_data:
+                store.fail(f"credit consumption wrong for TLP {tlp.number}")
+            self.launched.append(tlp)
+            self.sending.append(tlp)
+        elif value(dut.o_tx_cons_valid):
+            store.fail("credits consumed without a launch")
+
+        # TX stream, counting end beats held back for a head-free slot
+        self.eop_holds += value(dut.beat_hold) and value(dut.buf_valid)
+        if value(dut.o_tx_valid):
+            if self.first_valid is None:
+                self.first_valid = self.cycle
+            if ready:
+                self.on_beat(value(dut.o_tx_data), value(dut.o_tx_dwen),
+                             value(dut.o_tx_sop), value(dut.o_tx_eop))
+
+        # Credit return, one cycle after the head free grant
+        if value(dut.o_ret_valid):
+            if not self.returning:
+                store.fail("credit return with no head freed")
+            tlp = self.returning.popleft()
+            got = dict(ret_src=value(dut.o_ret_src), ret_cls=value(dut.o_ret_cls),
+                       ret_data=value(dut.o_ret_data))
+            if got != tlp.ret:
+                store.fail(f"TLP {tlp.number} returned {got}, expected {tlp.ret}")
+            if self.cycle != tlp.free_cycle + 1:
+                store.fail(f"TLP {tlp.number} credits in cycle {self.cycle}, "
+                           f"head freed in cycle {tlp.free_cycle}")
+            self.done += 1
+        if self.returning and self.returning[0].free_cycle + 1 < self.cycle:
+            store.fail(f"TLP {self.returning[0].number} credits not returned")
+
+    def on_grant(self, cell: int, op: int):
+        store = self.store
+        if op not in OP_NAMES:
+            store.fail(f"unknown read operation {op}")
+        self.ops[op] += 1
+        if cell not in store.owner:
+            store.fail(f"{OP_NAMES[op]} of cell {cell} not owned, cycle {self.cycle}")
+        tlp, index = store.owner[cell]
+        if op == RD_FREE:
+            if index != 0:
+                store.fail(f"RD_FREE of cell {index} of TLP {tlp.number}")
+            if tlp.eop_cycle is None or tlp.eop_cycle >= self.cycle:
+                store.fail(f"head of TLP {tlp.number} freed before its last beat")
+            if not self.freeing or self.freeing[0] is not tlp:
+                store.fail(f"head of TLP {tlp.number} freed out of order")
+            self.freeing.popleft()
+            tlp.free_cycle = self.cycle
+            self.returning.append(tlp)
+        else:
+            expect = RD_READ if index == 0 else RD_READ_FREE
+            if op != expect:
+                store.fail(f"cell {index} of TLP {tlp.number} read with {OP_NAMES[op]}")
+            key = (tlp.number, index)
+            if key in self.read_log:
+                store.fail(f"cell {index} of TLP {tlp.number} read twice")
+            self.read_log[key] = self.cycle
+        store.granted(self.cycle, cell, op)
+
+    def on_beat(self, data: int, dwen: int, sop: int, eop: int):
+        store = self.store
+        if not self.sending:
+            store.fail("beat with no TLP launched")
+        tlp = self.sending[0]
+        beats = tlp.beats(self.beat_dw)
+        words, exp_sop, exp_eop = beats[self.beat_index]
+        exp_dwen = (1 << len(words)) - 1
+        if (sop, eop, dwen) != (int(exp_sop), int(exp_eop), exp_dwen):
+            store.fail(f"TLP {tlp.number} beat {self.beat_index}: sop {sop} eop {eop} "
+                       f"dwen {dwen:#x}, expected {int(exp_sop)} {int(exp_eop)} {exp_dwen:#x}")
+        for d, word in enumerate(words):
+            if (data >> (32 * d)) & 0xFFFFFFFF != word:
+                store.fail(f"TLP {tlp.number} beat {self.beat_index} dword {d} mismatch")
+        self.beat_index += 1
+        if exp_eop:
+            for index in range(len(tlp.cells)):
+                if (tlp.number, index) not in self.read_log:
+                    store.fail(f"TLP {tlp.number} sent before cell {index} was read")
+            tlp.eop_cycle = self.cycle
+            self.sending.popleft()
+            self.launched.popleft()
+            self.freeing.append(tlp)
+            self.max_freeing = max(self.max_freeing, len(self.freeing))
+            self.beat_index = 0
+
+    async def run(self, limit: int):
+        start = self.cycle
+        while self.busy():
+            await self.step()
+            if self.cycle - start > limit:
+                raise CheckError(f"watchdog: traffic not drained in {limit} cycles")
+
+    def check_end(self):
+        assert not self.store.errors, self.store.errors[:5]
+        assert len(self.store.free) == CELLS, \
+            f"{CELLS - len(self.store.free)} cells still owned at the end"
+        assert not self.store.owner
+
+
+def pack_descs(descs: list) -> int:
+    width = sum(w for _, w in DESC)
+    word = 0
+    for c, desc in enumerate(descs):
+        word |= desc << (c * width)
+    return word
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_idle_latency(dut):
+    """One TLP per size on an idle port: first beat by cycle h+4, head freed after eop."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED)
+    await env.reset()
+    for cells in range(1, MAX_CELLS + 1):
+        for _ in range(3):
+            await env.step()
+        env.first_valid = None
+        env.add_tlp(cells=cells)
+        head_cycle = env.cycle + 1
+        await env.run(200)
+        latency = env.first_valid - head_cycle
+        assert latency <= HEAD_LATENCY, f"{cells}-cell TLP: first beat after {latency} cycles"
+    env.check_end()
+    assert env.done == MAX_CELLS
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """TLPs of every class back to back with no contention or backpressure."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 1)
+    await env.reset()
+    for _ in range(60):
+        env.add_tlp()
+    await env.run(20000)
+    env.check_end()
+    assert env.done == 60
+    dut._log.info("cycles %d, operations %s", env.cycle, env.ops)
+
+
+@cocotb.test()
+async def test_contention_backpressure(dut):
+    """Random TLPs of 1 to 17 cells, read grants and TX ready withheld at random."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 2)
+    await env.reset()
+    env.gnt_rate   = 0.5
+    env.ready_rate = 0.6
+    env.to_add     = 150
+    await env.run(40000)
+    env.check_end()
+    assert env.done == 150
+    dut._log.info("cycles %d, operations %s", env.cycle, env.ops)
+
+
+@cocotb.test()
+async def test_head_free_starved(dut):
+    """Short TLPs with head-free grants rare: the slots fill, launches and end beats stop."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 3)
+    await env.reset()
+    env.gnt_rate  = 0.9
+    env.free_rate = 0.1
+    env.to_add    = 80
+    env.add_cells = lambda: env.rng.randint(1, 2)
+    await env.run(40000)
+    env.check_end()
+    assert env.done == 80
+    assert env.max_freeing >= 2, "the head-free slots never filled"
+    assert env.eop_holds > 0, "no end beat waited for a head-free slot"
+    dut._log.info("cycles %d, end beats held %d cycles", env.cycle, env.eop_holds)
