@@ -207,8 +207,10 @@ it is discarded whole, consumes no credits and is counted.
 The link layer reports each InitFC and UpdateFC received on ``pfc_*`` as a
 one-cycle pulse. An InitFC sets the class's header and data limits. A value of
 zero in an InitFC means infinite credits for that counter, which then ignores
-later UpdateFCs. An UpdateFC sets the limit of a finite counter. Limits are
-cleared when ``link_up`` falls.
+later UpdateFCs. An UpdateFC sets the limit of a finite counter. InitFC is
+exchanged while the link trains, so it is reported while ``link_up`` is still
+low, and the core keeps it. Partner limits are cleared when ``link_up``
+falls.
 
 The core transmits a TLP only when, with the base specification's modular test,
 the partner's header limit minus the headers consumed is at least one and its

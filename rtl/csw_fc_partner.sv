@@ -35,6 +35,20 @@ module csw_fc_partner
   logic [NUM_CLS-1:0][DCRED_W-1:0] data_used_r;
   logic [NUM_CLS-1:0][HCRED_W-1:0] hdr_avail_r;
   logic [NUM_CLS-1:0][DCRED_W-1:0] data_avail_r;
+  logic                            link_up_r;
+  logic                            link_drop;
+
+  // InitFC arrives before DL_Up, so state is cleared on the falling edge of
+  // link-up only and kept while the link trains.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_up_r <= 1'b0;
+    end else begin
+      link_up_r <= i_link_up;
+    end
+  end
+
+  assign link_drop = link_up_r && !i_link_up;
 
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
     logic               pfc_hit;
@@ -58,7 +72,7 @@ module csw_fc_partner
 
     // Infinite flags
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !i_link_up) begin
+      if (!i_rst_n || link_drop) begin
         hdr_inf_r[c]  <= 1'b0;
         data_inf_r[c] <= 1'b0;
       end else if (pfc_hit && i_pfc_init) begin
@@ -69,7 +83,7 @@ module csw_fc_partner
 
     // Consumed and available
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !i_link_up) begin
+      if (!i_rst_n || link_drop) begin
         hdr_used_r[c]   <= '0;
         data_used_r[c]  <= '0;
         hdr_avail_r[c]  <= '0;
