@@ -69,6 +69,7 @@ run_one() {
       local status=0
       env "${settings[@]}" \
         CSW_RTL_DIR="$PWD/$dir/rtl" \
+        CSW_UNIT_BUILD_DIR="$PWD/$dir/build" \
         PYTHONDONTWRITEBYTECODE=1 \
         timeout -k 30 "$TIME_LIMIT" python3 -m pytest -q -p no:cacheprovider \
           -o empty_parameter_set_mark=fail_at_collect "${arguments[@]}" \

@@ -33,7 +33,8 @@ BUILDS = {
 @pytest.mark.parametrize("build", sorted(BUILDS))
 def test_queue(build):
     parameters = BUILDS[build]
-    build_dir  = REPO / "build" / "egress_queue" / f"queue_{build}"
+    root       = os.environ.get("CSW_UNIT_BUILD_DIR", "")
+    build_dir  = (Path(root).resolve() if root else REPO / "build" / "unit") / f"queue_{build}"
     runner     = get_runner("verilator")
     runner.build(
         sources=[RTL_DIR / name for name in SOURCES],

@@ -39,7 +39,8 @@ BUILDS = {
 def test_store(build):
     parameters, testcases = BUILDS[build]
     tag        = build if RTL_DIR == (REPO / "rtl").resolve() else f"{build}-{RTL_DIR.name}"
-    build_dir  = REPO / "build" / "store" / tag
+    root       = os.environ.get("CSW_UNIT_BUILD_DIR", "")
+    build_dir  = (Path(root).resolve() if root else REPO / "build" / "unit") / f"store_{tag}"
     runner     = get_runner("verilator")
     runner.build(
         sources=[RTL_DIR / name for name in SOURCES],
