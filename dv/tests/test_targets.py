@@ -18,6 +18,9 @@ LATENCY_LIMIT   = 10
 BACKLOG         = 8
 WRITE_BYTES     = 256
 RATE_SHARE      = 0.99                           # of the offered link rate, framing included
+SMALL_WRITES    = 29                             # port 0 posted header window
+POSTED_WINDOW_DATA = 464
+CREDIT_SETTLE   = 300                            # credit loop with UpdateFC scheduling
 
 
 def report(log, name: str, value, limit, passed: bool, unit: str = "cycles", extra: str = ""):
@@ -28,10 +31,8 @@ def report(log, name: str, value, limit, passed: bool, unit: str = "cycles", ext
 # -----------------------------------------------------------------------------
 # Target 1: posted writes at the upstream's full rate
 # -----------------------------------------------------------------------------
-@cocotb.test()
-async def test_target_posted_rate(dut):
-    """256-byte writes from the root complex side to four ports never stall port 0 for credits."""
-    env = await raw_bench(dut, watchdog=WINDOW_CYCLES + 40_000)
+async def posted_rate(dut, env, name: str = "posted_rate"):
+    """Offer 256-byte writes at the upstream's full rate for the window and check both figures."""
     source = env.ports[0].source
     issued = 0
 
@@ -44,8 +45,9 @@ async def test_target_posted_rate(dut):
             issued += 1
 
     # Measure from the first accepted TLP of a full queue
+    accepted_before = source.accepted_tlps
     top_up()
-    await env.wait_until(lambda: source.accepted_tlps > 0, 2000, "the first write to be accepted")
+    await env.wait_until(lambda: source.accepted_tlps > accepted_before, 2000, "the first write to be accepted")
     start_cycle = env.cycle
     start_tlps = source.accepted_tlps
     start_bytes = source.accepted_bytes
@@ -67,14 +69,46 @@ async def test_target_posted_rate(dut):
     await env.drain(limit=20_000)
     # A core that lowers rx_ready instead of withholding credits stalls the link all the same
     rate_ok = wire_gbps >= RATE_SHARE * offered_gbps
-    report(dut._log, "posted_rate_stall", stalls, 0, stalls == 0,
+    report(dut._log, f"{name}_stall", stalls, 0, stalls == 0,
            extra=f" tlps={tlps} cycles={cycles} rx_ready_low_cycles={ready_low}")
-    report(dut._log, "posted_rate_link", f"{wire_gbps:.1f}", f"{RATE_SHARE * offered_gbps:.1f}", rate_ok,
+    report(dut._log, f"{name}_link", f"{wire_gbps:.1f}", f"{RATE_SHARE * offered_gbps:.1f}", rate_ok,
            unit="gbps", extra=f" offered_gbps={offered_gbps:.1f}")
-    env.finish()
     assert stalls == 0, f"port 0 partner lacked credits in {stalls} of {cycles} cycles"
     assert rate_ok, (f"port 0 took {wire_gbps:.1f} Gb/s of the {offered_gbps:.1f} Gb/s offered, "
                      f"rx_ready low in {ready_low} cycles")
+
+
+@cocotb.test()
+async def test_target_posted_rate(dut):
+    """256-byte writes from the root complex side to four ports never stall port 0 for credits."""
+    env = await raw_bench(dut, watchdog=WINDOW_CYCLES + 40_000)
+    await posted_rate(dut, env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_target_posted_rate_after_small_writes(dut):
+    """A burst of one-dword writes fills port 0's posted headers and must give the whole window back."""
+    env = await raw_bench(dut, watchdog=WINDOW_CYCLES + 60_000)
+    window = (SMALL_WRITES, POSTED_WINDOW_DATA)
+
+    # One header per write, one cell each, spread over the downstream ports
+    for index in range(SMALL_WRITES):
+        port = 1 + index % 4
+        address = mem_window(port)[0] + 0x40 * index
+        env.send(0, mem_write(address, bytes([index]) * 4, requester(0), tag=index))
+    await env.drain(limit=20_000)
+    await env.cycles(3 * CREDIT_SETTLE)
+
+    # Growth may have added to the window during the burst, but nothing may be missing
+    available = env.ports[0].link.core_view[0].available()
+    whole = available[0] >= window[0] and available[1] >= window[1]
+    report(dut._log, "posted_window_after_small_writes", f"{available[0]}/{available[1]}",
+           f"{window[0]}/{window[1]}", whole, unit="credits")
+    assert whole, f"port 0 posted credits after the burst: {available}, expected at least {window}"
+
+    await posted_rate(dut, env, "posted_rate_after_small")
+    env.finish()
 
 
 # -----------------------------------------------------------------------------
@@ -115,3 +149,28 @@ async def test_target_idle_latency(dut):
             failures.append(f"{name} {worst} cycles")
     env.finish()
     assert not failures, "idle latency above the limit: " + ", ".join(failures)
+
+
+# -----------------------------------------------------------------------------
+# Initial advertisement
+# -----------------------------------------------------------------------------
+INITIAL_CREDITS = {
+    0: ((29, 464), (4, 2), (15, 480)),
+    1: ((1, 32), (4, 2), (1, 32)),
+}
+
+
+@cocotb.test()
+async def test_initial_advertisement(dut):
+    """InitFC values of every port, the windows the credit budget is built on."""
+    env = await raw_bench(dut, configure=False)
+    failures = []
+    for port, agent in enumerate(env.ports):
+        expected = INITIAL_CREDITS[min(port, 1)]
+        seen = tuple(tuple(values) for values in agent.link.core_initial)
+        passed = seen == expected
+        report(dut._log, f"initfc_port{port}", seen, expected, passed, unit="credits")
+        if not passed:
+            failures.append(f"port {port}: {seen}")
+    env.finish()
+    assert not failures, "initial advertisement differs: " + ", ".join(failures)

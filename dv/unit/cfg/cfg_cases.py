@@ -11,6 +11,7 @@ from unit_run import BRIDGE_CFG, BRIDGE_CFG_BITS, CFG_REQ, CPL_GEN, pack, unpack
 CPL_SC = 0
 CPL_UR = 1
 CLS_NP = 1
+WAIT_CYCLES = 200                                # cycle watchdog of every handshake
 
 
 class CfgEnv:
@@ -43,12 +44,13 @@ class CfgEnv:
                        req_id=0x0100, tag=self.tag, tc=0, attr=0b010, req_data=1 if write else 0)
         self.dut.i_req.value = pack(CFG_REQ, request)
         self.dut.i_req_valid.value = 1
-        while True:
+        for _ in range(WAIT_CYCLES):
             await ReadOnly()
             accepted = int(self.dut.o_req_ready.value)
             await RisingEdge(self.dut.i_clk)
             if accepted:
                 break
+        assert accepted, f"request not accepted in {WAIT_CYCLES} cycles"
         self.dut.i_req_valid.value = 0
         if check_visible:
             await ReadOnly()
@@ -56,7 +58,8 @@ class CfgEnv:
             await RisingEdge(self.dut.i_clk)
 
         waited = 0
-        while True:
+        for cycle in range(WAIT_CYCLES + 1):
+            assert cycle < WAIT_CYCLES, f"no completion in {WAIT_CYCLES} cycles"
             await ReadOnly()
             if int(self.dut.o_cpl_valid.value):
                 if waited >= ready_delay:

@@ -12,6 +12,7 @@ from unit_run import CPL_GEN, DESC, LINK, pack, unpack
 
 SRC_LOCAL = 5
 CLS_CPL = 2
+WAIT_CYCLES = 200                                # cycle watchdog of every handshake
 
 
 def expected_cell(cpl: dict) -> bytes:
@@ -58,12 +59,13 @@ async def test_write_then_enqueue(dut):
         await RisingEdge(dut.i_clk)
         dut.i_cpl.value = pack(CPL_GEN, cpl)
         dut.i_cpl_valid.value = 1
-        while True:
+        for _ in range(WAIT_CYCLES):
             await ReadOnly()
             taken = int(dut.o_cpl_ready.value)
             await RisingEdge(dut.i_clk)
             if taken:
                 break
+        assert taken, f"completion not taken in {WAIT_CYCLES} cycles"
         dut.i_cpl_valid.value = 0
 
         # Write request held until a late grant, no enqueue before it

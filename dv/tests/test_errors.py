@@ -1,0 +1,304 @@
+# =============================================================================
+# test_errors.py : malformed, overflow and unsupported requests
+# =============================================================================
+
+import cocotb
+from cocotbext.pcie.core.utils import PcieId
+
+from model import tlp_build as build
+from model.harness import (
+    bring_up, check_credits, expect_outcome, inject, prove_port, settle, sync_limits,
+)
+from model.tlp_fields import decode
+
+# -----------------------------------------------------------------------------
+# Malformed cases
+# -----------------------------------------------------------------------------
+HOST = 0x1000_0000
+
+
+def target(port):
+    """An address the port would route, and the requester ID it uses."""
+    if port == 0:
+        return build.DOWNSTREAM[1]["mem"][0] + 0x1000, build.RC_ID
+    return HOST + 0x1000, build.endpoint_id(port)
+
+
+def io_target(port):
+    return (build.DOWNSTREAM[1]["io"][0] + 0x10) if port == 0 else 0x9010
+
+
+def config_target(port):
+    return build.cfg_read(build.DOWNSTREAM[1]["sec"], 0, 0, 0x00, requester=target(port)[1], tag=0x11)
+
+
+def malformed_cases(port):
+    address, requester = target(port)
+    write = build.mem_write(address, bytes(range(16)), requester, tag=0x21)
+    read = build.mem_read(address, 8, requester, tag=0x22)
+    io = build.io_read(io_target(port), requester, tag=0x23)
+    config = config_target(port)
+    page_end = (address | 0xFFF) - 7
+    return {
+        "length below payload":   build.set_length(write, 3),
+        "length above payload":   build.set_length(write, 5),
+        "digest flag, no digest": build.set_digest(write)[:-4],
+        "extra dword":            write + b"\0\0\0\0",
+        "payload above MPS":      build.mem_write(address, bytes(516), requester, tag=0x24),
+        "write crosses 4 KB":     build.mem_write(page_end, bytes(16), requester, tag=0x25),
+        "read crosses 4 KB":      build.mem_read(page_end - 0xF8, 512, requester, tag=0x26),
+        "reserved type":          build.set_fmt_type(write, 0b010, 0b00011),
+        "reserved fmt":           build.set_fmt_type(write, 0b110, 0b00000),
+        "4 dword config":         build.set_fmt_type(config + b"\0\0\0\0", 0b001, 0b00101),
+        "3 dword message":        build.set_fmt_type(read, 0b000, 0b10000),
+        "TLP prefix":             build.with_prefix(write),
+        "config length 2":        build.set_length(config, 2),
+        "config last BE":         build.set_byte_enables(config, 0xF, 0x1),
+        "config TC 1":            build.set_tc(config, 1),
+        "I/O length 2":           build.set_length(io, 2),
+        "I/O last BE":            build.set_byte_enables(io, 0xF, 0x8),
+        "I/O TC 7":               build.set_tc(io, 7),
+        "length 1 with last BE":  build.set_byte_enables(build.mem_read(address, 4, requester, tag=0x27), 0xF, 0x3),
+        "first BE zero":          build.set_byte_enables(read, 0x0, 0xF),
+        "last BE zero":           build.set_byte_enables(write, 0xF, 0x0),
+    }
+
+
+async def widen_posted(env, port):
+    """Let a downstream posted window grow past one largest TLP.
+
+    A 512-byte write is held in the switch by backpressure so the port's
+    posted class runs dry and grows, and its return then leaves room for a
+    TLP above Max_Payload_Size to be judged on its fields instead of credits.
+    """
+    env.set_backpressure(1.0, ports=[0])
+    await inject(env, port, build.mem_write(HOST, bytes(512), build.endpoint_id(port), tag=0x30))
+    await env.cycles(200)
+    env.set_backpressure(0.0, ports=[0])
+    await settle(env)
+
+
+async def run_malformed(env, port):
+    failures = []
+    for name, tlp in malformed_cases(port).items():
+        if name == "payload above MPS" and port != 0:
+            await widen_posted(env, port)
+        sync_limits(env, [port])
+        outcome = await inject(env, port, tlp)
+        try:
+            expect_outcome(outcome, "drop", "malformed", what=f"port {port} {name}")
+            await prove_port(env, port)
+        except AssertionError as error:
+            failures.append(f"{name}: {error}")
+            env.log.error("port %d case %s: %s", port, name, error)
+            if env.errors:
+                raise
+    assert not failures, f"port {port} malformed cases failed:\n" + "\n".join(failures)
+    assert env.model.counters["malformed"][port] == len(malformed_cases(port))
+    env.finish()
+
+
+@cocotb.test()
+async def test_malformed_upstream(dut):
+    """Every malformed rule on port 0, each followed by a forwarded write."""
+    env = await bring_up(dut)
+    await run_malformed(env, 0)
+
+
+@cocotb.test()
+async def test_malformed_downstream(dut):
+    """Every malformed rule on port 2, each followed by a forwarded write."""
+    env = await bring_up(dut)
+    await run_malformed(env, 2)
+
+
+# -----------------------------------------------------------------------------
+# Receiver overflow
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_overflow_headers(dut):
+    """Five reads against four non-posted headers on port 0, the fifth past the gate."""
+    env = await bring_up(dut)
+    env.set_backpressure(1.0, ports=[1])
+    await env.cycles(50)
+    sync_limits(env)
+
+    base = build.DOWNSTREAM[1]["mem"][0]
+    outcomes = []
+    for index in range(5):
+        read = build.mem_read(base + 0x100 * index, 4, tag=0x50 + index)
+        outcomes.append(await inject(env, 0, read, gate=index < 4))
+    for outcome in outcomes[:4]:
+        expect_outcome(outcome, "forward", egress=1, what="read within credits")
+    expect_outcome(outcomes[4], "drop", "overflow", what="fifth read")
+
+    await env.cycles(500)
+    env.set_backpressure(0.0, ports=[1])
+    await settle(env)
+    check_credits(env)
+    await prove_port(env, 0)
+    assert env.model.counters["overflow"][0] == 1
+    env.finish()
+
+
+@cocotb.test()
+async def test_overflow_data(dut):
+    """Three I/O writes against two non-posted data credits on port 3."""
+    env = await bring_up(dut)
+    env.set_backpressure(1.0, ports=[0])
+    await env.cycles(50)
+    sync_limits(env)
+
+    outcomes = []
+    for index in range(3):
+        tlp = build.io_write(0x9000 + 4 * index, index, requester=build.endpoint_id(3), tag=0x60 + index)
+        outcomes.append(await inject(env, 3, tlp, gate=index < 2))
+    expect_outcome(outcomes[0], "forward", egress=0, what="first I/O write")
+    expect_outcome(outcomes[1], "forward", egress=0, what="second I/O write")
+    expect_outcome(outcomes[2], "drop", "overflow", what="third I/O write")
+
+    await env.cycles(500)
+    env.set_backpressure(0.0, ports=[0])
+    await settle(env)
+    check_credits(env)
+    await prove_port(env, 3)
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Unsupported requests
+# -----------------------------------------------------------------------------
+def received_ur(env, port, request):
+    """The completion on a port that answers a request, checked field by field."""
+    req = decode(request)
+    for tlp in reversed(env.received(port)):
+        cpl = decode(tlp.data)
+        if cpl.kind == "cpl" and cpl.requester_id == req.requester_id and cpl.tag == req.tag:
+            return tlp.data
+    raise AssertionError(f"no completion for tag {req.tag:#x} on port {port}")
+
+
+async def expect_ur(env, port, request, completer, what):
+    outcome = await inject(env, port, request)
+    expect_outcome(outcome, "ur", egress=port, what=what)
+    await settle(env)
+    seen = received_ur(env, port, request)
+    wanted = build.ur_completion(request, completer)
+    assert seen == wanted, f"{what}: UR completion {seen.hex()}, expected {wanted.hex()}"
+    await prove_port(env, port)
+
+
+@cocotb.test()
+async def test_unroutable_nonposted(dut):
+    """Unclaimed reads and I/O get UR completions with the request's fields."""
+    env = await bring_up(dut)
+    upstream = PcieId(build.UP_BUS, 0, 0)
+    odd = PcieId(0, 7, 3)
+
+    await expect_ur(env, 0, build.mem_read(0x9000_0000, 64, odd, tag=0x2C5, attr=0b110, tc=5), upstream,
+                    "read outside every window")
+    await expect_ur(env, 0, build.mem_read(0x5_0000_0000, 4, odd, tag=0x1C6, attr=0b010), upstream,
+                    "64-bit read above every window")
+    await expect_ur(env, 0, build.io_read(0x6000, odd, tag=0x47), upstream, "I/O read outside every window")
+    for port in (1, 4):
+        requester = build.endpoint_id(port)
+        completer = PcieId(build.INTERNAL_BUS, port - 1, 0)
+        own = build.DOWNSTREAM[port]["mem"][0] + 0x80
+        await expect_ur(env, port, build.mem_read(own, 16, requester, tag=0x48, tc=2), completer,
+                        f"port {port} read of its own window")
+        await expect_ur(env, port, build.mem_read(0x8600_0000, 16, requester, tag=0x49), completer,
+                        f"port {port} read of the upstream window only")
+    check_credits(env)
+    assert env.model.counters["ur_np"] == [3, 2, 0, 0, 2]
+    env.finish()
+
+
+@cocotb.test()
+async def test_unroutable_posted(dut):
+    """Unclaimed writes and unroutable completions are dropped."""
+    env = await bring_up(dut)
+
+    cases = [
+        (0, build.mem_write(0x9000_0000, bytes(64), tag=1), "ur_posted"),
+        (0, build.mem_write(0x5_0000_0000, bytes(8), tag=2), "ur_posted"),
+        (2, build.mem_write(0x8600_0000, bytes(8), build.endpoint_id(2)), "ur_posted"),
+        (2, build.mem_write(build.DOWNSTREAM[2]["pref"][0], bytes(8), build.endpoint_id(2)), "ur_posted"),
+        (3, build.completion(PcieId(build.INTERNAL_BUS, 1, 0), build.endpoint_id(3), 4, bytes(4)), "cpl_dropped"),
+        (3, build.completion(build.endpoint_id(3), build.endpoint_id(3), 5, bytes(4)), "cpl_dropped"),
+        (0, build.completion(PcieId(0x40, 0, 0), build.RC_ID, 6, bytes(8)), "cpl_dropped"),
+    ]
+    for port, tlp, reason in cases:
+        outcome = await inject(env, port, tlp)
+        expect_outcome(outcome, "drop", reason, what=f"port {port} unroutable")
+        await prove_port(env, port)
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_config_on_downstream_ports(dut):
+    """Configuration requests on ports 1 to 4 get UR from their bridge."""
+    env = await bring_up(dut)
+    for port in range(1, 5):
+        requester = build.endpoint_id(port)
+        completer = PcieId(build.INTERNAL_BUS, port - 1, 0)
+        await expect_ur(env, port, build.cfg_read(build.INTERNAL_BUS, 0, 0, 0, type1=True, requester=requester,
+                                                  tag=0x70 + port), completer, f"Type 1 read on port {port}")
+        await expect_ur(env, port, build.cfg_write(0, 0, 0, 1, 0x7, type1=False, requester=requester,
+                                                   tag=0x78 + port), completer, f"Type 0 write on port {port}")
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_type1_outside_bus_ranges(dut):
+    """Type 1 above the subordinate bus, below the internal bus, or to device 1 to 31 gets UR."""
+    env = await bring_up(dut)
+    upstream = PcieId(build.UP_BUS, 0, 0)
+    cases = [
+        (build.SUB_BUS + 1, 0, "bus above every subordinate bus"),
+        (0xFF, 0, "bus 255"),
+        (build.UP_BUS, 0, "upstream bus"),
+        (0, 0, "bus 0"),
+        (build.DOWNSTREAM[1]["sec"], 1, "device 1 on a secondary bus"),
+        (build.DOWNSTREAM[3]["sec"], 31, "device 31 on a secondary bus"),
+        (build.DOWNSTREAM[4]["sec"], 16, "device 16 on a secondary bus"),
+        (build.INTERNAL_BUS, 4, "device 4 on the internal bus"),
+    ]
+    for index, (bus, device, what) in enumerate(cases):
+        await expect_ur(env, 0, build.cfg_read(bus, device, 0, 0, tag=0x90 + index), upstream, what)
+        await expect_ur(env, 0, build.cfg_write(bus, device, 0, 4, 0x1234, tag=0xA0 + index), upstream,
+                        what + ", write")
+
+    # Narrow bridge 2's range and retry a bus that was inside it
+    await inject(env, 0, build.cfg_write(build.INTERNAL_BUS, 1, 0, 0x06, 0x050502, tag=0xB0))
+    await settle(env)
+    await expect_ur(env, 0, build.cfg_read(6, 0, 0, 0, tag=0xB1), upstream, "bus above a narrowed subordinate")
+    check_credits(env)
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Poisoned and digest
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_poisoned_and_digest_forwarded(dut):
+    """Poisoned TLPs and TLPs with a digest leave unchanged in both directions."""
+    env = await bring_up(dut)
+    base = build.DOWNSTREAM[3]["mem"][0]
+    requester = build.endpoint_id(3)
+    cases = [
+        (0, build.mem_write(base, bytes(range(64)), ep=True, tag=1), 3),
+        (0, build.set_digest(build.mem_write(base + 0x100, bytes(range(20)), tag=2)), 3),
+        (0, build.set_digest(build.mem_read(base + 0x200, 64, tag=3), 0xDEAD_BEEF), 3),
+        (3, build.mem_write(HOST, bytes(range(128)), requester, ep=True), 0),
+        (3, build.set_digest(build.completion(build.RC_ID, requester, 4, bytes(range(16)))), 0),
+        (0, build.set_digest(build.cfg_read(build.DOWNSTREAM[2]["sub"], 0, 0, 0, tag=5)), 2),
+    ]
+    for port, tlp, egress in cases:
+        outcome = await inject(env, port, tlp)
+        expect_outcome(outcome, "forward", egress=egress, what=f"port {port} {decode(tlp).kind}")
+    await settle(env)
+    check_credits(env)
+    assert env.model.counters["poisoned"][0] == 1 and env.model.counters["poisoned"][3] == 1
+    env.finish()
