@@ -188,7 +188,12 @@ that loads the head flops needs no bank.
 A head is valid the cycle after the enqueue that made it head (empty-list
 bypass), and the next head is valid two cycles after a dequeue when its bank
 is free. One list therefore launches at most every second cycle, except
-through the bypass.
+through the bypass. When two ports dequeue into one descriptor bank in the same
+cycle, the losing read is retried, and every enqueue write to that bank waits
+until it is served, so the slot it reads cannot change. Under heavy contention
+the next head can take up to about ten cycles. A head stays eligible once it
+has become eligible, because the modular compare could otherwise flicker after
+more than 2^11 posted TLPs have passed a request held back by credits.
 
 These rules were model-checked before the RTL was written (ordering model
 document). The same document fixes the flush rules for the containment unit:

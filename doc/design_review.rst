@@ -35,8 +35,9 @@ The findings are listed in the following table.
      - Link entries name the next two cells, writers hold cells ahead, and
        descriptors carry the first two cells, so a reader issues one read per
        cycle.
-     - Store unit test of back-to-back chain reads; upstream completion
-       throughput (planned with reads).
+     - Store unit test ``test_first_cycle_and_chain_rate`` (17 cells in 17
+       cycles); egress unit test ``test_back_to_back``. The upstream
+       completion throughput run is planned with reads.
    * - DR-02
      - Broadcast copies made by the local writer were enqueued after a later
        write from port 0 and were not counted as posted from port 0, so a
@@ -55,8 +56,8 @@ The findings are listed in the following table.
      - An enqueue to a list that is empty after this cycle's dequeue loads the
        head flops directly. One enqueue per list per cycle. Descriptor banks
        are arbitrated between enqueue and dequeue.
-     - Ordering pipeline model (make model); queue unit test at every
-       enqueue-to-dequeue spacing.
+     - Ordering pipeline model (``make model``); queue unit tests
+       ``enqueue_dequeue_spacing`` and ``back_to_back_one_list``.
    * - DR-04
      - The first configuration read spent the only non-posted header credit,
        and its completion returned a completion credit, so enumeration hung on
@@ -64,23 +65,26 @@ The findings are listed in the following table.
      - critical
      - The descriptor carries the credits to return (source, class, data)
        apart from the credits needed at egress.
-     - Configuration sequences in every top-level test; credit balance check
-       at quiescence in the scoreboard.
+     - Configuration writes open every top-level test with port 0's
+       non-posted class at 4 headers; the credit check at quiescence in
+       ``test_errors`` and ``test_routing`` (many UR completions).
    * - DR-05
      - Under bank contention a configuration completion written by the local
        writer was overwritten by the ingress's pending head write, and a
        reader could read a cell before its write.
      - major
      - A cell becomes visible only after its last write has been granted.
-     - Store assertion that no cell is read before its write is granted, run
-       in every simulation.
+     - Store assertion ``a_read_after_write`` in every simulation, including
+       ``test_posted_raw_back_to_back`` and the store's
+       ``test_bank_contention``.
    * - DR-06
      - A write cut by link-down at beat 12 had its head cell freed and reused,
        so the flush freed another TLP's cells.
      - critical
      - The egress frees the head cell only when the last beat is accepted.
-     - Egress head-free rule in every test. Link-down in mid-transmission is
-       not built yet.
+     - Egress unit tests ``test_idle_latency`` and ``test_head_free_starved``
+       (head freed after the last beat). Link-down in mid-transmission with the
+       flush is not built yet.
    * - DR-07
      - A block reset with the links up cleared partner credits with no InitFC
        coming, and the core's limits restarted while the partner's consumed
@@ -88,8 +92,8 @@ The findings are listed in the following table.
      - critical
      - Each port's link-enable holds the link layer in DL_Inactive during
        reset, so both sides restart from InitFC.
-     - Top-level reset test under traffic, with an access in the first cycle
-       after link-up.
+     - ``test_reset_mid_traffic``, ``test_reset_repeated`` and
+       ``test_reset_config_first``.
    * - DR-08
      - A 16-byte write with a 4-dword header and a digest takes 2 cells
        against 1.5 reserved. A read header followed by 16 beats of payload
@@ -98,8 +102,8 @@ The findings are listed in the following table.
      - Reserve H + floor((D + min(H, D)) / 2) cells for H header and D data
        credits. Store no more cells than the Length field implies and none
        beyond the credits.
-     - Malformed and overflow tests; store assertion that the free map never
-       underflows.
+     - ``test_errors`` (malformed, oversize and overflow TLPs on port 0 and
+       port 2); store assertions ``a_conserve`` and ``a_refill``.
    * - DR-09
      - A starved port's link came back after 200 cycles while 280 cells of
        writes were still queued, and the old TLPs went to the new partner.
@@ -114,21 +118,22 @@ The findings are listed in the following table.
      - The ingress is a pipeline with one TLP per stage. Cells are written as
        they fill and the head is rewritten only for a Type 1 to Type 0
        conversion or a UR completion.
-     - First target run in make test; back-to-back one-beat TLPs.
+     - ``test_target_posted_rate``; ``test_posted_raw_back_to_back``;
+       ingress unit test ``test_back_to_back_single_beats``.
    * - DR-11
      - At 0.84 cells per cycle a 300-cycle loop needs 29 posted headers, not
        27. One non-posted header per downstream port allows 32% of the
        completion target.
      - critical
      - Port 0 posted 29 / 464, port 0 completion 15 / 480, non-posted 4 / 2.
-     - First target run; initial advertisement checked at every link-up.
+     - ``test_target_posted_rate``; ``test_initial_advertisement``.
    * - DR-12
      - With the minimum advertisements on every port, the windows need about
        760 cells from link-up against 512 in a 16 KiB store.
      - critical
      - The store holds 1024 cells in four banks.
-     - Cell budget in the design specification, section 5. Synthesis is not
-       run yet.
+     - Cell budget in the design specification, section 5; flow-control
+       assertion ``a_pool_budget``. Synthesis is not run yet.
    * - DR-13
      - The hot-plug and INTx logic is about 6% of the default build, so the
        minimum build cannot be 15% smaller.
@@ -161,8 +166,9 @@ The findings are listed in the following table.
      - critical
      - Cells are reserved for the whole credit window of each class, stored
        TLPs included (design specification, section 5).
-     - Accounting assertion in the flow-control unit; small-write burst
-       before the first target run.
+     - ``test_target_posted_rate_after_small_writes`` (29 one-dword writes,
+       the whole window returned, then the first target); assertion
+       ``a_pool_budget``.
    * - SR-4
      - A flushed read's UR completion needed the flushed port for its posted
        stamp and the requester for its credit return, but the descriptor had
@@ -177,5 +183,5 @@ The findings are listed in the following table.
      - critical
      - Every port advertises 4 non-posted headers and 2 data credits at
        link-up, and that is its floor.
-     - Initial advertisement checked at link-up. Writes followed by reads
-       (planned with reads).
+     - ``test_initial_advertisement``. Writes followed by reads at the second
+       target are planned with reads.

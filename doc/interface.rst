@@ -241,7 +241,10 @@ While ``link_enable`` is low the link layer stays in DL_Inactive and discards
 its transmit and receive state. ``link_up`` may rise only while
 ``link_enable`` is high. When ``link_up`` falls on port n, the core abandons
 any partial TLP on that port's receive stream and clears its partner credits.
-Partial transmission is abandoned too.
+Every TLP already launched on port n's transmit stream is dropped, including
+the one in mid-transmission, and its cells and credits are returned. A
+non-posted request dropped this way gets no UR completion until the flush is
+built.
 
 The link-down flush of the containment unit is not built yet. Until it is,
 TLPs queued for a port whose link is down stay queued and are transmitted when

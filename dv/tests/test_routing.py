@@ -268,7 +268,7 @@ async def test_config_read_back(dut):
 
 @cocotb.test()
 async def test_switch_completion_order(dut):
-    """A configuration completion and a later UR completion leave port 0 in order."""
+    """A configuration completion and a later UR completion both leave port 0, in either order."""
     env = await bring_up(dut)
     for round_index in range(8):
         tag = 0x10 * round_index

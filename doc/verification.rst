@@ -1,0 +1,137 @@
+===================================
+Clarkia-PSW Verification Plan
+===================================
+
+.. contents::
+   :local:
+   :depth: 1
+
+1. Testbench
+============
+
+The top-level testbench runs ``csw_top`` in Verilator under cocotb with
+assertions enabled and random initial state (``--x-initial unique``,
+``--x-assign unique``, ``+verilator+rand+reset+2``). Every port has a stream
+driver, a stream monitor and a link-layer model. The link-layer model keeps
+``link_up`` low while ``link_enable`` is low, exchanges InitFC, acknowledges
+UpdateFC requests, returns credits over a loop of 240 cycles, paces each
+stream at the link's byte rate (126 Gb/s on port 0, 63 Gb/s on ports 1 to 4,
+8 bytes of framing per TLP) and checks that the core never overdraws the
+partner's credits. Tests either connect cocotbext-pcie's root complex to port
+0 and its memory endpoints to ports 1 to 4 through thin adapters, or inject
+and collect raw TLPs.
+
+One transaction-level switch model, written from the interface specification,
+sees every TLP the core accepts and predicts every TLP the core sends: the
+forwarded TLP, a Type 1 to Type 0 conversion, a configuration completion with
+its register data, a UR completion, or a drop with its reason. It keeps its
+own copy of the bridges' routing registers by interpreting every
+configuration request. A scoreboard per egress port checks each transmitted
+TLP for content and for the ordering table of the interface specification,
+section 7. At the end of every test it checks that no expected TLP is
+missing and that every non-posted request was forwarded or answered exactly
+once, and the credit check confirms that every port's advertised window came
+back whole. The model has its own pure-Python self-checks.
+
+Every simulation has a cycle watchdog, so a hang fails by cycle count. Seeds
+are fixed (``SEED``, default 1).
+
+The three hardest units have their own testbenches with their own reference
+models: ``csw_store``, ``csw_queue`` and ``csw_egress``. ``csw_ingress``,
+``csw_fc``, ``csw_cfg`` and ``csw_err`` have smaller unit tests.
+
+2. Invariants
+=============
+
+The requirements' invariants are checked as the following table shows.
+
+========================================== ====================================================
+Invariant                                  Check
+========================================== ====================================================
+No TLP lost or duplicated                  Scoreboard match and end-of-test check in every
+                                           top-level test; store conservation assertions
+The ordering table holds for every pair    Scoreboard ordering check on every transmitted TLP;
+of ports                                   queue unit test against its model; ordering models
+No credit is overdrawn                     Link-layer model check on every transmitted TLP;
+                                           flow-control assertions
+Every non-posted request is forwarded or   Scoreboard end-of-test check
+answered exactly once
+========================================== ====================================================
+
+3. Top-Level Tests
+==================
+
+The top-level tests are listed in the following table.
+
+======================== ===============================================================
+Module                   Contents
+======================== ===============================================================
+``test_posted``          Root complex to every endpoint at every size and alignment,
+                         32- and 64-bit; every endpoint upstream; peer to peer; read
+                         back; back to back at one beat per cycle on every port; link
+                         byte rates; random backpressure and receive pauses; partners
+                         advertising one largest TLP
+``test_errors``          Every malformed rule on port 0 and port 2, header and data
+                         overflow, UR completions with their fields, unroutable posted
+                         requests and completions, configuration on ports 1 to 4, Type 1
+                         outside the bus ranges, poisoned TLPs and digests
+``test_routing``         Memory, prefetchable (across 4 GB) and I/O windows at their
+                         edges, inverse decode, peer to peer, own window, Command
+                         enables, Type 1 conversion, completion routing, configuration
+                         read-back, switch completion order, the write barrier, a memory
+                         limit rewritten while writes are queued
+``test_targets``         First target, first target after a burst of one-dword writes,
+                         idle latency in both directions, InitFC values of every port
+``test_reset``           Block reset in mid-traffic, repeated resets at random points,
+                         a configuration write as the first TLP after reset
+======================== ===============================================================
+
+4. Targets
+==========
+
+The targets are measured by ``make test`` and printed as ``TARGET`` lines.
+The first target counts cycles in which the port 0 partner had a write ready
+but no credit, and also requires at least 99% of the offered link rate, because
+a core that lowers ``rx_ready`` stalls the link as surely as one that
+withholds credits. Idle latency is measured from the cycle of a TLP's last
+ingress beat to its first ``tx_valid``.
+
+5. Review Findings
+==================
+
+Each finding of the design review record has the test or run named there.
+The findings whose part is not built yet are covered by the planned tests of
+section 7.
+
+6. Mutants
+==========
+
+``mutants/mutants.tsv`` holds 30 deliberate test bugs, one line each, drawn
+with ``shuf`` across the units by ``mutants/draw.py`` and committed before any
+run. ``make mutants`` applies each to its own copy of ``rtl/`` and runs the
+test named in its row. A build error or a wall-clock time-out is not a kill.
+The results are listed in the README.
+
+7. Planned Tests
+================
+
+The following tests belong to parts that are not built yet, and are planned
+as listed.
+
+* Link-down of each downstream port with mixed classes queued, at random
+  points of traffic, including a starved port whose link returns at once
+  (DR-06, DR-09).
+* A link bounce with the port's posted window spent by writes still stored:
+  the new link must see only its InitFC credits (SR-1).
+* A read routed to a port in the cycle before its link falls: it must get
+  exactly one UR completion, and a write routed the same way must be dropped
+  and counted (SR-2).
+* The UR completion of a flushed read ordered behind earlier writes from the
+  flushed port, with its credit returned to the requester, and each
+  counterexample of the ordering models that needs the flush (SR-4).
+* Long writes from ports 1 to 3, then 512-byte reads from all four endpoints,
+  with the completion rate of the second target (SR-5).
+* Broadcast messages followed by posted and non-posted TLPs to every port
+  (DR-02).
+* Reads and completions in every direction, the second target, and starvation
+  of each class on one port for at least 20,000 cycles.
