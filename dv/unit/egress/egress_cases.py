@@ -21,6 +21,7 @@ RD_LAT       = 2
 MAX_CELLS    = 17
 MAX_DWORDS   = 133
 HEAD_LATENCY = 4
+WEIGHTS      = {0: 2, 1: 1, 2: 2}     # launches per turn: posted, non-posted, completion
 
 RD_READ, RD_READ_FREE, RD_FREE = 0, 1, 2
 OP_NAMES = {RD_READ: "RD_READ", RD_READ_FREE: "RD_READ_FREE", RD_FREE: "RD_FREE"}
@@ -421,3 +422,46 @@ async def test_head_free_starved(dut):
     assert env.max_freeing >= 2, "the head-free slots never filled"
     assert env.eop_holds > 0, "no end beat waited for a head-free slot"
     dut._log.info("cycles %d, end beats held %d cycles", env.cycle, env.eop_holds)
+
+
+@cocotb.test()
+async def test_class_weights(dut):
+    """Every class ready all the time: posted 2, non-posted 1, completion 2 launches a turn."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 4)
+    await env.reset()
+    per_class = 30
+    for _ in range(per_class):
+        for cls in range(NUM_CLS):
+            env.add_tlp(cls=cls, cells=env.rng.randint(1, 3))
+
+    # Launch classes while all three heads stay valid
+    order = []
+    while len(order) < 40:
+        await env.step()
+        if env.cycle > 4000:
+            raise CheckError(f"only {len(order)} launches in {env.cycle} cycles")
+        if not all(env.lists):
+            raise CheckError("a list ran empty before the check ended")
+        deq = value(dut.o_deq)
+        if deq:
+            order.append(deq.bit_length() - 1)
+
+    # Split into turns, the first may be cut short
+    turns = []
+    for cls in order:
+        if turns and turns[-1][0] == cls:
+            turns[-1][1] += 1
+        else:
+            turns.append([cls, 1])
+    for k, (cls, count) in enumerate(turns[:-1]):
+        if count > WEIGHTS[cls] or (k > 0 and count != WEIGHTS[cls]):
+            raise CheckError(f"turn {k} gave class {cls} {count} launches, weight "
+                             f"{WEIGHTS[cls]}, order {order}")
+        if turns[k + 1][0] != (cls + 1) % NUM_CLS:
+            raise CheckError(f"turn passed from class {cls} to {turns[k + 1][0]}, order {order}")
+    if turns[-1][1] > WEIGHTS[turns[-1][0]]:
+        raise CheckError(f"last turn over its weight, order {order}")
+
+    await env.run(20000)
+    env.check_end()
+    assert env.done == per_class * NUM_CLS

@@ -293,3 +293,63 @@ async def test_periodic_refresh(dut):
     await settle(env, 2)
     await ReadOnly()
     assert all(env.upd_req(0, c) == 0 for c in (P, NP, CPL))
+
+
+# -----------------------------------------------------------------------------
+# UpdateFC timing after link-up
+# -----------------------------------------------------------------------------
+async def return_to_request(env: FcEnv, port: int, cls: int) -> int:
+    """Partner spends one header and it returns in this cycle; cycles to o_upd_req."""
+    dut = env.dut
+    env.cr[port][cls][0] += 1
+    env.drive_cr()
+    dut.i_ing_ret_valid.value = 1 << port
+    dut.i_ing_ret_cls.value = cls << (2 * port)
+    start = env.cycle
+    for _ in range(40):
+        await env.step()
+        await ReadOnly()
+        if env.upd_req(port, cls):
+            return env.cycle - start
+    raise AssertionError(f"port {port} class {cls}: no UpdateFC request after a return")
+
+
+async def acknowledge(env: FcEnv, port: int, cls: int):
+    await env.step()
+    env.dut.i_upd_ack.value = 1 << (port * 3 + cls)
+    await env.step()
+    await ReadOnly()
+    assert env.upd_req(port, cls) == 0, "request held after its acknowledge"
+
+
+@cocotb.test()
+async def test_first_update_after_link_up(dut):
+    env = FcEnv(dut)
+    await env.start()
+    port, cls = 2, NP
+    dut.i_link_up.value = 1 << port
+    await settle(env, 4)
+
+    # Reference distance, long after an acknowledge
+    await return_to_request(env, port, cls)
+    await acknowledge(env, port, cls)
+    await settle(env, 40)
+    steady = await return_to_request(env, port, cls)
+    await acknowledge(env, port, cls)
+    assert env.cl(port, cls)[0] == INIT[port][cls][0] + 2
+
+    # Returns in the first cycles of a new link
+    for offset in range(4):
+        await env.step()
+        dut.i_link_up.value = 0
+        env.cr[port][cls] = [0, 0]
+        await settle(env, 3)
+        dut.i_link_up.value = 1 << port
+        await settle(env, offset)
+        distance = await return_to_request(env, port, cls)
+        assert distance == steady, \
+            f"return {offset} cycles after link-up: request after {distance} cycles, " \
+            f"{steady} long after an acknowledge"
+        assert env.cl(port, cls)[0] == INIT[port][cls][0] + 1
+        await acknowledge(env, port, cls)
+    dut._log.info("return to UpdateFC request: %d cycles", steady)

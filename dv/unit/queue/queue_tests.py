@@ -550,3 +550,60 @@ async def reset_mid_traffic(dut):
     env.deq_rate = 0.6
     await env.run(500)
     await env.drain()
+
+
+# -----------------------------------------------------------------------------
+# Enqueue fairness
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def enqueue_fairness(dut):
+    """Enqueuers 0 and 1 share a list while the last enqueuer feeds another list"""
+    env = QueueEnv(dut)
+    await env.start()
+    env.gap_limit = HEAD_GAP_BUSY
+    env.random_deq = True
+    env.deq_rate = 1.0
+    env.free_delay = 0
+    shared = (0, CLS_P)
+    other = (env.ports - 1, CLS_P)
+    third = env.ne - 1
+    rounds = 300
+    for index in (0, 1):
+        env.sources[index].script = [(0, *shared, None)] * rounds
+    env.sources[third].script = [(0, *other, None)] * rounds
+
+    # Each contender is served within one grant per enqueuer of the shared list
+    served = {0: 0, 1: 0, third: 0}
+    others_since = {0: 0, 1: 0}
+    cycles = 0
+    while min(served[0], served[1]) < 100:
+        await env.step()
+        cycles += 1
+        if cycles > 2000:
+            raise CheckError(f"served {served} in {cycles} cycles")
+        valid = value(dut.i_enq_valid)
+        taken = value(dut.o_enq_ready) & valid
+        for index in served:
+            if (taken >> index) & 1:
+                served[index] += 1
+        for index in (0, 1):
+            rival = 1 - index
+            if (taken >> rival) & 1 and (valid >> index) & 1:
+                others_since[index] += 1
+            if (taken >> index) & 1:
+                others_since[index] = 0
+            elif others_since[index] >= env.ne:
+                raise CheckError(f"cycle {env.cycle}: enqueuer {index} waited through "
+                                 f"{others_since[index]} grants to enqueuer {rival}")
+
+    # Third enqueuer taken throughout
+    # Four cells in the small build let it in only every second cycle, so the
+    # full build is the one that shows a pointer moved by other lists.
+    least = cycles - 8 if env.cells >= 64 else cycles // 2
+    if served[third] < least:
+        raise CheckError(f"enqueuer {third} taken {served[third]} times in {cycles} cycles")
+    dut._log.info("served %s in %d cycles", served, cycles)
+
+    for src in env.sources:
+        src.script = []
+    await env.drain()
