@@ -53,6 +53,39 @@ run_one() {
     if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style --top-module csw_top \
          -F "$dir/rtl/csw.f" >"$dir/build.log" 2>&1; then
       result=build-error
+    elif [[ "$test" == equiv\ * ]]; then
+      # A row proved equivalent runs a k-induction miter of the product
+      # module against the mutant copy instead of a test
+      local miter=${test#equiv }
+      local module
+      module=$(basename "$miter" .sv)
+      module=${module%_miter}
+      mkdir -p "$dir/equiv"
+      cp "$file" "$dir/equiv/product.sv"
+      sed -E "s/^module ${module}\b/module ${module}_mutant/" "$dir/$file" >"$dir/equiv/mutant.sv"
+      cp "$miter" "$dir/equiv/miter.sv"
+      cat >"$dir/equiv/equiv.sby" <<EOT
+[options]
+mode prove
+depth 24
+
+[engines]
+smtbmc
+
+[script]
+read -formal -DSYNTHESIS product.sv mutant.sv miter.sv
+prep -top ${module}_miter
+
+[files]
+product.sv
+mutant.sv
+miter.sv
+EOT
+      if (cd "$dir/equiv" && timeout "$TIME_LIMIT" sby -f equiv.sby >sby.log 2>&1); then
+        result=equivalent
+      else
+        result=not-proved
+      fi
     else
       # Table entries such as TESTS=name go to the environment, the rest to pytest
       local -a settings=()
@@ -138,7 +171,10 @@ for id in "${ids[@]}"; do
   cat "$WORK/$id/result" 2>/dev/null || printf '%s\t-\t-\tnot-run\t0\n' "$id"
 done >"$results"
 
+# At most two rows may be waived, each proved equivalent
 killed=$(awk -F'\t' '$4 == "killed"' "$results" | wc -l)
-echo "mutants: $killed of ${#ids[@]} killed, $total rows in the table, results in $results"
+equivalent=$(awk -F'\t' '$4 == "equivalent"' "$results" | wc -l)
+echo "mutants: $killed of ${#ids[@]} killed, $equivalent proved equivalent, $total rows in the table," \
+     "results in $results"
 awk -F'\t' '$4 != "killed" { print "mutants: " $1 " " $4 }' "$results"
-[[ $killed -eq ${#ids[@]} ]]
+[[ $equivalent -le 2 && $((killed + equivalent)) -eq ${#ids[@]} ]]
