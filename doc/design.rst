@@ -64,8 +64,13 @@ a cell (``i_rd_req``, ``i_rd_cell``) and are granted in the same cycle. Data and
 link arrive with ``o_rd_valid`` exactly two cycles after the grant
 (``RD_LAT``). Because a link names two cells ahead and a descriptor carries the
 first two cells, a reader can request one cell per cycle along a chain. Each
-bank serves one access per cycle, granted round robin among six writers and
-six readers (five egress ports and the discard engine).
+bank serves one access per cycle. Writers (five ingress ports and the local
+writer) go first, round robin among themselves, because an ingress has only a
+few cells of buffering while a reader has its prefetch buffer. When a writer
+wins over a waiting reader, the readers (five egress ports and the discard
+engine) take the bank in the next cycle, round robin among themselves, so
+under full contention the two groups alternate and no reader waits without
+bound.
 
 Cells are freed through the bank arbiter. Each read request carries an
 operation (``i_rd_op``, type ``rd_op_e``), and the operations are listed in the

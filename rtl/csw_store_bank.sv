@@ -31,15 +31,52 @@ module csw_store_bank
   // ===========================================================================
   // Arbitration
   // ===========================================================================
+  // Writers go first, because an ingress holds only a few cells ahead of its
+  // store write while every reader has a prefetch buffer. After a writer wins
+  // over a waiting reader the readers take the next cycle, to bound their wait.
+  localparam int READERS = REQS - WRITERS;
+
+  logic [WRITERS-1:0] writer_req;
+  logic [READERS-1:0] reader_req;
+  logic [WRITERS-1:0] writer_gnt;
+  logic [READERS-1:0] reader_gnt;
+  logic               reader_owed_r;
+  logic               reader_turn;
+
+  assign writer_req  = i_req[WRITERS-1:0];
+  assign reader_req  = i_req[REQS-1:WRITERS];
+  assign reader_turn = (|reader_req) && (reader_owed_r || !(|writer_req));
+
   csw_rr_arb #(
-    .N (REQS)
-  ) u_arb (
+    .N (WRITERS)
+  ) u_writer_arb (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .i_req     (i_req),
-    .i_advance (1'b1),
-    .o_gnt     (o_gnt)
+    .i_req     (writer_req),
+    .i_advance (!reader_turn),
+    .o_gnt     (writer_gnt)
   );
+
+  csw_rr_arb #(
+    .N (READERS)
+  ) u_reader_arb (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_req     (reader_req),
+    .i_advance (reader_turn),
+    .o_gnt     (reader_gnt)
+  );
+
+  // Class select
+  assign o_gnt = reader_turn ? {reader_gnt, WRITERS'(0)} : {READERS'(0), writer_gnt};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reader_owed_r <= 1'b0;
+    end else begin
+      reader_owed_r <= (|reader_req) && !reader_turn;
+    end
+  end
 
   // ===========================================================================
   // Access mux
@@ -113,6 +150,10 @@ module csw_store_bank
     (i_req[WRITERS-1:0] & ~i_access[WRITERS-1:0]) == '0);
   a_writer_no_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_req[WRITERS-1:0] & i_free[WRITERS-1:0]) == '0);
+  a_reader_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reader_owed_r && (|reader_req) |-> (|o_gnt[REQS-1:WRITERS]));
+  a_writer_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|writer_req) && !reader_owed_r |-> (|o_gnt[WRITERS-1:0]));
 `endif
 
 endmodule
