@@ -228,13 +228,13 @@ table.
 Item                                     Credits   Cells
 ======================================== ========= =========
 Port 0 posted                            29 / 464  275
-Port 0 completion                        15 / 480  262
+Port 0 completion                        17 / 544  297
 Non-posted, every port                   4 / 2     6 each
 Ports 1 to 4 posted and completion       1 / 32    17 each
 Local writer                                       8
 Replication reserve (broadcast copies)             51
 Preallocated cells, 3 per writer                   18
-Shared pool                                        244
+Shared pool                                        209
 Total                                              1024
 ======================================== ========= =========
 
@@ -243,6 +243,15 @@ partner's available credits (limit minus received) stay below one header or 32
 data credits, if the pool has room and the class stays within its cap (160
 cells for ports 1 to 4, 300 cells for port 0). A class that goes idle keeps
 its credits.
+
+The completion window of port 0 is 17 headers and 544 data credits, two
+completions more than first planned. The loop of a 512-byte completion,
+measured by the second-target test, is about 322 cycles rather than 313,
+because the credits return only when the completion has left its downstream
+port at 63 Gb/s. With 15 headers the completions filled 94.95% of the
+upstream rate. Growth could not close the gap, because the partner is
+starved while the limits it has not yet heard of are already above its needs
+(section 10).
 
 ``o_upd_req`` for a class rises when its limit differs from the value last
 acknowledged and at least 16 cycles have passed since that class's last
@@ -296,3 +305,22 @@ There is one clock domain and one reset. Every control flop is reset; RAM
 contents and data registers are not, and nothing reads them before writing.
 The behaviour seen at the ports is given in the interface specification,
 section 5.
+
+10. Limitations
+===============
+
+The following limitations of the design as built are known.
+
+* Credit growth is decided from the limit the core has reached, not from the
+  limit the partner has heard of. When the loop is dominated by the link's
+  latency, the returned credits raise the limit well before the partner
+  learns of them, so a starved partner rarely looks starved and the class
+  seldom grows.
+* A credit return that arrives in the last cycle a link is down is counted
+  into the new link's limit.
+* The next head of a list can take up to about ten cycles under heavy
+  descriptor bank contention (section 4).
+* The link-down flush, error messages, error counters, the PCI Power
+  Management and PCI Express capabilities, and the port services (hot-plug,
+  INTx, broadcast and PM messages) are not built. Max_Payload_Size is fixed at
+  512 bytes until the PCI Express capability exists.

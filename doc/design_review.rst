@@ -8,7 +8,8 @@ Clarkia-PSW Design Review Record
 The plan was reviewed before design against the requirements alone. Each
 finding below was shown by a concrete failing case, and the plan was fixed
 before the RTL was written. A second reading of the plan and the requirements
-added the findings numbered SR-1 to SR-5. The last column names the test or
+added the findings numbered SR-1 to SR-5. Findings made by measurement after
+the RTL was written are numbered IR-1 onward. The last column names the test or
 run that covers each finding, or says what is still missing. Severity is
 critical (data loss, hang or a missed target by design), major (a wrong result
 in a reachable case) or minor.
@@ -185,3 +186,13 @@ The findings are listed in the following table.
        link-up, and that is its floor.
      - ``test_initial_advertisement``. Writes followed by reads at the second
        target are planned with reads.
+   * - IR-1
+     - Completions for 512-byte reads from all four endpoints filled 94.95%
+       of the upstream receive rate. The completion loop was about 322
+       cycles, because credits return only when each completion has left its
+       downstream port, and 15 completion headers cover 306 cycles.
+     - critical
+     - Port 0 advertises 17 completion headers and 544 data credits (297
+       cells, within the 300-cell cap). The shared pool shrinks from 244 to
+       209 cells.
+     - ``test_target_completion_rate``; ``test_initial_advertisement``.

@@ -181,7 +181,7 @@ The initial advertisement is listed in the following table.
 ========= ================ ================ ================
 Port      Posted (H / D)   Non-posted       Completion
 ========= ================ ================ ================
-0         29 / 464         4 / 2            15 / 480
+0         29 / 464         4 / 2            17 / 544
 1 to 4    1 / 32           4 / 2            1 / 32
 ========= ================ ================ ================
 

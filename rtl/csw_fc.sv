@@ -64,7 +64,7 @@ module csw_fc
     for (int p = 0; p < PORTS; p++) begin
       table_v[p][CLS_P]   = (p == 0) ? HCRED_W'(29) : HCRED_W'(1);
       table_v[p][CLS_NP]  = HCRED_W'(4);
-      table_v[p][CLS_CPL] = (p == 0) ? HCRED_W'(15) : HCRED_W'(1);
+      table_v[p][CLS_CPL] = (p == 0) ? HCRED_W'(17) : HCRED_W'(1);
     end
     return table_v;
   endfunction
@@ -74,7 +74,7 @@ module csw_fc
     for (int p = 0; p < PORTS; p++) begin
       table_v[p][CLS_P]   = (p == 0) ? DCRED_W'(464) : DCRED_W'(32);
       table_v[p][CLS_NP]  = DCRED_W'(2);
-      table_v[p][CLS_CPL] = (p == 0) ? DCRED_W'(480) : DCRED_W'(32);
+      table_v[p][CLS_CPL] = (p == 0) ? DCRED_W'(544) : DCRED_W'(32);
     end
     return table_v;
   endfunction

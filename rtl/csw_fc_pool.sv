@@ -11,7 +11,7 @@ module csw_fc_pool
   parameter  logic [GROW_N-1:0][DCRED_W-1:0]    INIT_DATA = '0,
   parameter  int                                CAP_UP    = 300,
   parameter  int                                CAP_DN    = 160,
-  parameter  int                                POOL      = 244
+  parameter  int                                POOL      = 209
 ) (
   input  logic                                  i_clk,
   input  logic                                  i_rst_n,
@@ -102,7 +102,12 @@ module csw_fc_pool
 
     assign excess[k]    = EXCESS[steps_r[k]];
     assign delta[k]     = DELTA[steps_r[k]];
-    assign below_cap[k] = (steps_r[k] < STEP_W'(STEPS));
+    // A class whose first step would pass its cap never grows
+    if (STEPS == 0) begin : g_no_room
+      assign below_cap[k] = 1'b0;
+    end else begin : g_room
+      assign below_cap[k] = (steps_r[k] < STEP_W'(STEPS));
+    end
 
     assign o_win_hdr[k]  = INIT_HDR[k] + HCRED_W'(steps_r[k]);
     assign o_win_data[k] = INIT_DATA[k] + (DCRED_W'(steps_r[k]) << 5);

@@ -27,7 +27,7 @@ MPS_BYTES   = 512
 
 # Initial advertisement per port and class, (header, data)
 INIT_CREDITS = {
-    0: {CLS_P: (29, 464), CLS_NP: (4, 2), CLS_CPL: (15, 480)},
+    0: {CLS_P: (29, 464), CLS_NP: (4, 2), CLS_CPL: (17, 544)},
     **{port: {CLS_P: (1, 32), CLS_NP: (4, 2), CLS_CPL: (1, 32)} for port in range(1, NUM_PORTS)},
 }
 GROWTH_STEP = (1, 32)

@@ -14,7 +14,7 @@ DOWN = (1, 2, 3, 4)
 
 # Initial advertisement per class, (header, data)
 INITIAL_CREDITS = {
-    0: [(29, 464), (4, 2), (15, 480)],
+    0: [(29, 464), (4, 2), (17, 544)],
     **{port: [(1, 32), (4, 2), (1, 32)] for port in DOWN},
 }
 

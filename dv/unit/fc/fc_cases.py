@@ -15,8 +15,8 @@ PORTS   = 5
 P, NP, CPL = 0, 1, 2
 HDR_W   = 8
 DATA_W  = 12
-POOL    = 244
-INIT    = {0: {P: (29, 464), NP: (4, 2), CPL: (15, 480)}}
+POOL    = 209
+INIT    = {0: {P: (29, 464), NP: (4, 2), CPL: (17, 544)}}
 for port in range(1, PORTS):
     INIT[port] = {P: (1, 32), NP: (4, 2), CPL: (1, 32)}
 
