@@ -30,7 +30,10 @@ JOBS       = max(1, min(8, os.cpu_count() or 1))
 
 # Long modules first, so the pool finishes early
 MODULE_COST = {
+    "test_reads":   160,
     "test_targets": 100,
+    "test_starvation": 80,
+    "test_completion_rate": 60,
     "test_routing": 80,
     "test_errors":  70,
     "test_posted":  60,
