@@ -14,15 +14,46 @@ The data path and the control paths between the units are shown below.
 
 ```
  RX stream --> csw_ingress[p] --cell writes--> csw_store <--cell reads-- csw_egress[e] --> TX stream
-                  |  |  +--enqueue--> csw_queue --heads, eligibility--> csw_egress[e]
-                  |  +--configuration request--> csw_cfg --completion--> csw_err (local writer)
-                  +--local messages--> csw_svc --generated messages--> csw_err --> csw_store, csw_queue
- csw_store --occupancy--> csw_fc --UpdateFC, credit limits--> link layer
- link layer --partner InitFC/UpdateFC--> csw_fc --credits available--> csw_egress
+                  |  |                             ^                        ^
+                  |  +--enqueue--> csw_queue ------+--heads, eligibility----+
+                  +--configuration request--> csw_cfg --completion--> csw_err (local writer)
+                                                                        |--> csw_store, csw_queue
+ csw_fc --credit limits, UpdateFC--> link layer --partner InitFC/UpdateFC--> csw_fc --> csw_egress
  csw_cfg --windows, bus numbers, enables--> csw_ingress[0..4]
 ```
 
 ## 2. Features
+
+The following is built and tested.
+
+- Five ports: port 0 on a 256-bit TLP stream, ports 1 to 4 on 128-bit
+  streams, each with valid/ready, dword enables, start and end markers,
+  credit limits with UpdateFC request and acknowledge, partner InitFC and
+  UpdateFC input, link-up, link-enable and (ports 1 to 4) hot-reset request.
+- Store-and-forward through a shared store of 1024 cells of 32 bytes in four
+  banks, with a two-ahead link RAM so a chain is read at one cell per cycle.
+  Cells are reserved for each class's whole credit window, so a TLP received
+  within credits always finds its cells.
+- Pipelined ingress decode with one TLP per stage: malformed checks, receiver
+  overflow, address routing with a per-TLP configuration snapshot and a
+  two-stage 64-bit window compare, inverse decode, peer to peer, ID routing of
+  completions, Type 1 to Type 0 conversion, UR completions for unsupported
+  non-posted requests, and the configuration write barrier.
+- Ordering queues per egress port and class with posted stamps, Relaxed
+  Ordering for completions and posted bypass, model-checked before the RTL
+  was written (`make model`).
+- Egress with weighted round robin over the classes, a credit check before
+  launch, 256-to-128 conversion and no gap between TLPs.
+- Type 1 header registers of the five virtual bridges, with bus number
+  capture, windows, Command and Bridge Control, and Secondary Bus Reset
+  driving the port's hot-reset request.
+
+The interface specification (`doc/interface.rst`) gives every port, the
+stream and flow-control contracts, reset and link-down behaviour, routing and
+the ordering table. The design specification (`doc/design.rst`) describes the
+units. The verification plan (`doc/verification.rst`), the design review
+record (`doc/design_review.rst`) and the ordering model report
+(`doc/ordering_model.rst`) complete the documents.
 
 ## 3. Build and Test
 
@@ -34,23 +65,25 @@ make lint
 make test
 make elab
 make test BUILD="-GHOTPLUG_EN=0 -GINTX_EN=0"
-make test TESTS=test_rc_enum SEED=11
+make test TESTS=test_target_idle_latency SEED=11
 make mutants
 make model
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on the default build and on
 the minimum build (`HOTPLUG_EN=0`, `INTX_EN=0`). Every waiver is in
-`syn/lint_waivers.vlt` with its reason. `make test` runs every unit and
-top-level test through pytest. `BUILD` passes parameters to the Verilator
-build, `TESTS` selects tests by name and `SEED` fixes the random seed.
+`syn/lint_waivers.vlt` or beside its line, with its reason. `make test` runs
+every unit and top-level test and the reference model's self-checks through
+pytest. `BUILD` passes parameters to the Verilator build, `TESTS` selects
+cocotb tests or modules by name and `SEED` fixes the random seed (default 1).
 `make elab` reads both builds into Yosys with the behavioural RAM model and
 fails on any latch, combinational loop, undriven or multiply driven net, or
-initial value. `make mutants` applies the planted faults of
+initial value. `make mutants` applies the deliberate test bugs of
 `mutants/mutants.tsv` for the units listed in `mutants/enabled.txt`, each to
-its own copy of `rtl/`, and fails unless its test kills every one. A build
-error or a wall-clock time-out does not count as a kill. `make model` runs
-the ordering models under `model/` and is not part of CI.
+its own copy of `rtl/`, and fails unless its test kills every one, apart from
+at most two rows proved equivalent. A build error or a wall-clock time-out
+does not count as a kill. `make model` runs the ordering models under `model/`
+and is not part of CI.
 
 CI runs `.ci/run`, which installs the Python packages of
 `dv/requirements.txt` and runs `make lint test elab mutants`.
@@ -62,6 +95,7 @@ The tools used are listed in the following table.
 | Verilator           | 5.052    | lint, test, mutants     |
 | slang               | 11.0     | lint, elab              |
 | Yosys with slang    | 0.69     | elab                    |
+| SymbiYosys          | 0.68     | mutants (equivalence)   |
 | Python              | 3.11     | test, mutants           |
 | cocotb              | 2.1      | test, mutants           |
 | cocotbext-pcie      | 0.2.16   | test, mutants           |
@@ -70,4 +104,57 @@ The tools used are listed in the following table.
 
 ## 4. Measured Results
 
+The figures below are printed by the make target named beside them.
+
+| Figure                                                   | Target        | Measured                 | Make target   |
+|----------------------------------------------------------|---------------|--------------------------|---------------|
+| 256-byte writes at 126 Gb/s over four ports, credit stalls of port 0 in 50,000 cycles | 0 | 0 | `make test` |
+| Same run, rate accepted by port 0                        | 124.7 Gb/s    | 126.0 Gb/s               | `make test`   |
+| Same after 29 one-dword writes filled the posted window   | 0 stalls      | 0 stalls, 126.0 Gb/s     | `make test`   |
+| Idle latency, last ingress beat to first egress beat     | 10 cycles     | 9 cycles (both directions, one and many beats) | `make test` |
+| Completions of 512-byte reads from four endpoints, share of the upstream receive rate | 95% | 99.9% | `make test` |
+| One class of one port starved for 20,000 cycles, other classes keep moving | every case | all four cases | `make test` |
+| Mutants killed                                            | 30, at most 2 waived | 29 killed, 1 proved equivalent | `make mutants` |
+| Ordering message model                                    | pass          | pass, 2,800,318 states   | `make model`  |
+| Ordering pipeline model                                   | pass          | pass, 59,394 states      | `make model`  |
+
 ## 5. Known Issues
+
+Each line is an open item with its reason. A release needs all features and
+no known data corruption or hang.
+
+- The store holds 32 KiB, not the 16 KiB of the requirements. With the
+  240-cycle credit loop and the base specification's minimum advertisement on
+  every port, the two throughput targets need about 760 cells of 32 bytes from
+  link-up, and 16 KiB is 512 cells (design review record, DR-12).
+- The link-down flush is not built. TLPs queued for a port whose link goes
+  down stay queued and leave when it returns, TLPs launched on it are dropped
+  without a UR completion, and the port's credit windows restart at InitFC
+  while TLPs of the old link may still be stored (review findings DR-09, SR-1,
+  SR-2).
+- Error reporting is not built: ERR_ messages, the Status error bits, and
+  drop and UR counters readable by software. Drops are counted inside the
+  testbench's model only.
+- The PCI Power Management and PCI Express capabilities are not built, so
+  Max_Payload_Size is fixed at 512 bytes and the capability pointer is zero.
+  `rc.enumerate()` of cocotbext-pcie has not been made a test
+  (`test_rc_enum` does not exist yet).
+- The port services are not built: hot-plug slots, INTx aggregation,
+  broadcast and gathered messages, and PM and slot power messages. Such
+  messages are discarded as unsupported. `HOTPLUG_EN` and `INTX_EN` change
+  nothing yet.
+- Synthesis, timing and layout (`make synth`, `make pnr`), `make coverage` and
+  `make formal` do not exist yet. The area against the 45,000-cell budget is
+  therefore not measured by a make target. The logic is known to be large:
+  the free map, descriptor multiplexers and per-port buffers are the first
+  places to reduce.
+- Credit growth is decided from the limit the core has reached, not from the
+  limit the partner has heard of, so a class whose loop is dominated by link
+  latency seldom grows (design specification, section 10).
+- A credit return that arrives in the last cycle a link is down is counted into
+  the new link's limit.
+- The sources are hand-aligned and have not been run through Verible, because
+  its formatting removes the column alignment of parameters. A flag set that
+  keeps both is open.
+- `make test` takes about 10 minutes and `.ci/run` about 25 minutes on 8
+  cores, above the ten-minute aim.
