@@ -141,8 +141,8 @@ no known data corruption or hang.
   (`test_rc_enum` does not exist yet).
 - The port services are not built: hot-plug slots, INTx aggregation,
   broadcast and gathered messages, and PM and slot power messages. Such
-  messages are discarded as unsupported. `HOTPLUG_EN` and `INTX_EN` change
-  nothing yet.
+  messages are discarded as unsupported. `INTX_EN` changes only the bridges'
+  Interrupt Pin register yet, and `HOTPLUG_EN` changes nothing.
 - Synthesis, timing and layout (`make synth`, `make pnr`), `make coverage` and
   `make formal` do not exist yet. The area against the 45,000-cell budget is
   therefore not measured by a make target. The logic is known to be large:
