@@ -11,7 +11,7 @@ from cocotb_tools.runner import get_results, get_runner
 UNIT_DIR = Path(__file__).resolve().parent
 REPO     = UNIT_DIR.parents[2]
 RTL_DIR  = Path(os.environ.get("CSW_RTL_DIR", REPO / "rtl")).resolve()
-SEED     = int(os.environ.get("SEED", "1234"))
+SEED     = int(os.environ.get("SEED", "1") or "1")
 
 SOURCES = [
     "csw_pkg.sv",
