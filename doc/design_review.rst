@@ -37,8 +37,8 @@ The findings are listed in the following table.
        descriptors carry the first two cells, so a reader issues one read per
        cycle.
      - Store unit test ``test_first_cycle_and_chain_rate`` (17 cells in 17
-       cycles); egress unit test ``test_back_to_back``. The upstream
-       completion throughput run is planned with reads.
+       cycles); egress unit test ``test_back_to_back``;
+       ``test_target_completion_rate``.
    * - DR-02
      - Broadcast copies made by the local writer were enqueued after a later
        write from port 0 and were not counted as posted from port 0, so a
@@ -184,8 +184,8 @@ The findings are listed in the following table.
      - critical
      - Every port advertises 4 non-posted headers and 2 data credits at
        link-up, and that is its floor.
-     - ``test_initial_advertisement``. Writes followed by reads at the second
-       target are planned with reads.
+     - ``test_initial_advertisement``; ``test_completion_rate_after_writes``
+       (10,000 cycles of writes from ports 1 to 3, then the second target).
    * - IR-1
      - Completions for 512-byte reads from all four endpoints filled 94.95%
        of the upstream receive rate. The completion loop was about 322

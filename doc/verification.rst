@@ -84,6 +84,15 @@ Module                   Contents
                          idle latency in both directions, InitFC values of every port
 ``test_reset``           Block reset in mid-traffic, repeated resets at random points,
                          a configuration write as the first TLP after reset
+``test_reads``           Reads in every direction, 32- and 64-bit, 1 to 512 bytes,
+                         completions split by the completer so that multi-completion
+                         reads interleave across ports, with and without backpressure
+``test_completion_rate`` Second target, and the same after 10,000 cycles of writes from
+                         ports 1 to 3
+``test_starvation``      One class of one port held for 20,000 cycles (posted of a
+                         downstream port while completions flow upstream, non-posted,
+                         completions downstream and upstream), the other classes'
+                         rates reported, then drained and checked
 ======================== ===============================================================
 
 4. Targets
@@ -129,9 +138,5 @@ as listed.
 * The UR completion of a flushed read ordered behind earlier writes from the
   flushed port, with its credit returned to the requester, and each
   counterexample of the ordering models that needs the flush (SR-4).
-* Long writes from ports 1 to 3, then 512-byte reads from all four endpoints,
-  with the completion rate of the second target (SR-5).
 * Broadcast messages followed by posted and non-posted TLPs to every port
   (DR-02).
-* Reads and completions in every direction, the second target, and starvation
-  of each class on one port for at least 20,000 cycles.

@@ -6,6 +6,7 @@ import cocotb
 
 from tb.bench import HOST_BASE, raw_bench, requester
 from tb.env import UP_RATE
+from tb.pcie import mem_write
 from tb.starve import Completer, Pump, Requester, tap_rx
 from tb.stream import CLS_CPL, FRAMING_BYTES, tlp_class
 
@@ -20,6 +21,8 @@ HOST_LATENCY   = 100                             # cycles from read to first com
 ENDPOINT_TAGS  = 32
 HOST_SPAN      = 0x10_0000
 DOWN           = (1, 2, 3, 4)
+WRITE_CYCLES   = 10_000
+WRITE_BYTES    = 256
 
 
 class UpstreamMeter:
@@ -63,10 +66,8 @@ def limit_reason(delta, cycles):
 # -----------------------------------------------------------------------------
 # Target: completions of endpoint reads fill the upstream receive rate
 # -----------------------------------------------------------------------------
-@cocotb.test()
-async def test_target_completion_rate(dut):
-    """Four endpoints read host memory in 512-byte requests; completions must fill port 0."""
-    env = await raw_bench(dut, watchdog=WARMUP_CYCLES + WINDOW_CYCLES + 60_000)
+async def completion_rate(dut, env, name: str = "completion_rate"):
+    """Run the read load for the warm-up and the window, then check the share of port 0."""
     pump = Pump(env)
     meter = pump.add(UpstreamMeter(env))
     pump.add(Completer(env, 0, requester(0), chunk=READ_BYTES, latency=HOST_LATENCY))
@@ -98,7 +99,7 @@ async def test_target_completion_rate(dut):
     gbps = wire_bytes * 8 * 600e6 / cycles / 1e9
     passed = share >= RATE_SHARE
     verdict = "PASS" if passed else "FAIL"
-    dut._log.info(f"TARGET completion_rate share={share:.4f} limit={RATE_SHARE} {verdict} "
+    dut._log.info(f"TARGET {name} share={share:.4f} limit={RATE_SHARE} {verdict} "
                   f"gbps={gbps:.1f} tlps={delta['tlps']} cycles={cycles} "
                   f"cpl_credit_stall_cycles={delta['credit']} rx_ready_low_cycles={delta['ready']} "
                   f"no_completion_cycles={delta['empty']} endpoint_np_stall_cycles={delta['np']}")
@@ -107,3 +108,28 @@ async def test_target_completion_rate(dut):
     env.finish()
     assert passed, (f"completions filled {share:.1%} of the upstream receive rate, limit {RATE_SHARE:.0%}; "
                     f"limited by {limit_reason(delta, cycles)}")
+
+
+@cocotb.test()
+async def test_target_completion_rate(dut):
+    """Four endpoints read host memory in 512-byte requests; completions must fill port 0."""
+    env = await raw_bench(dut, watchdog=WARMUP_CYCLES + WINDOW_CYCLES + 60_000)
+    await completion_rate(dut, env)
+
+
+@cocotb.test()
+async def test_completion_rate_after_writes(dut):
+    """Long writes from ports 1 to 3 first, so their posted windows grow, then the read load."""
+    env = await raw_bench(dut, watchdog=WRITE_CYCLES + WARMUP_CYCLES + WINDOW_CYCLES + 80_000)
+    issued = 0
+    start = env.cycle
+    while env.cycle - start < WRITE_CYCLES:
+        for port in (1, 2, 3):
+            source = env.ports[port].source
+            while len(source.queue) < 2:
+                address = HOST_BASE + (port - 1) * HOST_SPAN + (issued * WRITE_BYTES) % HOST_SPAN
+                env.send(port, mem_write(address, bytes([issued & 0xFF]) * WRITE_BYTES, requester(port)))
+                issued += 1
+        await env.cycles(1)
+    await env.drain(limit=20_000)
+    await completion_rate(dut, env, "completion_rate_after_writes")

@@ -113,6 +113,7 @@ The figures below are printed by the make target named beside them.
 | Same after 29 one-dword writes filled the posted window   | 0 stalls      | 0 stalls, 126.0 Gb/s     | `make test`   |
 | Idle latency, last ingress beat to first egress beat     | 10 cycles     | 9 cycles (both directions, one and many beats) | `make test` |
 | Completions of 512-byte reads from four endpoints, share of the upstream receive rate | 95% | 99.9% | `make test` |
+| Same after 10,000 cycles of writes from ports 1 to 3     | 95%           | 99.5%                    | `make test`   |
 | One class of one port starved for 20,000 cycles, other classes keep moving | every case | all four cases | `make test` |
 | Mutants killed                                            | 30, at most 2 waived | 29 killed, 1 proved equivalent | `make mutants` |
 | Ordering message model                                    | pass          | pass, 2,800,318 states   | `make model`  |
