@@ -87,6 +87,33 @@ $(ELAB_TARGETS): elab-%:
 	@echo "elab $*: clean, $$(grep -oE '^ +[0-9]+ +cells$$' $(FLOW_DIR)/elab-$*.log | tail -1 | tr -s ' ' | sed 's/^ //')"
 
 # =============================================================================
+# Synthesis
+# =============================================================================
+
+# OpenROAD flow runs through floorplan, so the slow-corner timing report exists
+SYNTH_DIR      := build/synth
+SYNTH_CONFIG   := syn/config.mk
+SYNTH_TARGETS  := $(addprefix synth-,$(BUILDS))
+
+.PHONY: synth $(SYNTH_TARGETS)
+
+synth: $(SYNTH_TARGETS)
+
+# TMPDIR is kept short because abc inside Yosys can hang under a long one
+$(SYNTH_TARGETS): synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth $*: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYNTH_DIR)/$*
+	cd $(SYNTH_DIR)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/$(SYNTH_CONFIG) WORK_HOME=$(CURDIR)/$(SYNTH_DIR)/$* \
+	  VERILOG_TOP_PARAMS="$(subst =, ,$(patsubst -G%,%,$(PARAMS_$*)))" \
+	  NUM_CORES=$$(nproc) floorplan 2>&1 | tee $(CURDIR)/$(SYNTH_DIR)/$*/flow.log
+	@awk '/ cells$$/ && !total { total = $$1 } /fakeram/ { macros += $$1; list = list " " $$1 " " $$3 } \
+	  END { print "synth $*: " total - macros " standard cells, macros" list }' \
+	  $(SYNTH_DIR)/$*/reports/asap7/$(TOP)/base/synth_stat.txt
+	@sed -n 's/^worst slack max /synth $*: worst setup slack at WC after floorplan /p' \
+	  $(SYNTH_DIR)/$*/reports/asap7/$(TOP)/base/2_floorplan_final.rpt
+
+# =============================================================================
 # Ordering models, outside CI
 # =============================================================================
 

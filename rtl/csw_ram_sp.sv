@@ -73,4 +73,14 @@ module csw_ram_sp #(
   assign o_rdata = rdata_r;
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_known_access : assert property (@(posedge i_clk)
+    i_ce |-> !$isunknown({i_we, i_addr}));
+  a_known_write : assert property (@(posedge i_clk)
+    i_ce && i_we |-> !$isunknown(i_wdata));
+`endif
+
 endmodule

@@ -752,4 +752,16 @@ module csw_top
     .o_link_enable   (link_enable)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  a_enable_low_in_reset : assert property (@(posedge i_clk)
+    !i_rst_n && $past(!i_rst_n) |-> link_enable == '0);
+  a_rx_closed_when_down : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rx_ready & ~link_up) == '0);
+  a_tx_quiet_when_down : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (tx_valid & ~link_up) == '0);
+`endif
+
 endmodule
