@@ -1,0 +1,54 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for ASAP7
+# =============================================================================
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+
+# =============================================================================
+# Design
+# =============================================================================
+
+export PLATFORM            = asap7
+export DESIGN_NAME         = csw_top
+export DESIGN_NICKNAME     = csw_top
+
+export VERILOG_FILES       = $(addprefix $(RTL_DIR)/,$(filter %.sv,$(file < $(RTL_DIR)/csw.f)))
+export VERILOG_DEFINES    += -DCSW_ASAP7_MACROS
+export SDC_FILE            = $(SYN_DIR)/constraints.sdc
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+
+# The platform adder map is left out, so Yosys maps adders itself
+export ADDER_MAP_FILE      =
+
+# =============================================================================
+# Macros and corners
+# =============================================================================
+
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export GDS_ALLOW_EMPTY     = fake.*
+
+# =============================================================================
+# Floorplan
+# =============================================================================
+
+export CORE_UTILIZATION    = 40
+export CORE_ASPECT_RATIO   = 1
+export CORE_MARGIN         = 2
+export PLACE_DENSITY       = 0.60
+export MACRO_PLACE_HALO    = 2 2

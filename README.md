@@ -68,6 +68,7 @@ make test BUILD="-GHOTPLUG_EN=0 -GINTX_EN=0"
 make test TESTS=test_target_idle_latency SEED=11
 make mutants
 make model
+make synth
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on the default build and on
@@ -83,7 +84,11 @@ initial value. `make mutants` applies the deliberate test bugs of
 its own copy of `rtl/`, and fails unless its test kills every one, apart from
 at most two rows proved equivalent. A build error or a wall-clock time-out
 does not count as a kill. `make model` runs the ordering models under `model/`
-and is not part of CI.
+and is not part of CI. `make synth` runs OpenROAD-flow-scripts on ASAP7 at
+600 MHz (`syn/config.mk`, `syn/constraints.sdc`) through the floorplan stage
+for both builds, with all payload in fakeram7 macros, and prints the standard
+cell count, the macro list and the worst setup slack at the slow corner. It
+needs `FLOW_HOME`, takes about 30 minutes per build, and is not part of CI.
 
 CI runs `.ci/run`, which installs the Python packages of
 `dv/requirements.txt` and runs `make lint test elab mutants`.
@@ -118,6 +123,9 @@ The figures below are printed by the make target named beside them.
 | Mutants killed                                            | 30, at most 2 waived | 29 killed, 1 proved equivalent | `make mutants` |
 | Ordering message model                                    | pass          | pass, 2,800,318 states   | `make model`  |
 | Ordering pipeline model                                   | pass          | pass, 59,394 states      | `make model`  |
+| Standard cells, default build, payload in 4 fakeram7_256x256 and 12 fakeram7_256x32 | under 45,000 | 157,999 | `make synth` |
+| Standard cells, minimum build                             | 15% below default | 158,824 (not smaller) | `make synth` |
+| Worst setup slack at the slow corner after floorplan, 600 MHz | 0 ps or more | -458 ps (10 endpoints) | `make synth` |
 
 ## 5. Known Issues
 
@@ -144,11 +152,17 @@ no known data corruption or hang.
   broadcast and gathered messages, and PM and slot power messages. Such
   messages are discarded as unsupported. `INTX_EN` changes only the bridges'
   Interrupt Pin register yet, and `HOTPLUG_EN` changes nothing.
-- Synthesis, timing and layout (`make synth`, `make pnr`), `make coverage` and
-  `make formal` do not exist yet. The area against the 45,000-cell budget is
-  therefore not measured by a make target. The logic is known to be large:
-  the free map, descriptor multiplexers and per-port buffers are the first
-  places to reduce.
+- The default build is 157,999 standard cells against the 45,000-cell
+  target, and the minimum build is not smaller, because the port services
+  that the parameters remove are not built yet. The per-port buffers, the
+  descriptor multiplexers of the queues, the allocator and the per-class
+  credit return adders are the first places to reduce.
+- 600 MHz is missed by 458 ps at the slow corner after floorplan. All ten
+  failing endpoints are the eligibility flops of the ordering queues, reached
+  from a port's link-up input through the egress dequeue, the next-head
+  select and the stamp compare in one cycle. The path must be pipelined in the
+  RTL.
+- `make pnr`, `make coverage` and `make formal` do not exist yet.
 - Credit growth is decided from the limit the core has reached, not from the
   limit the partner has heard of, so a class whose loop is dominated by link
   latency seldom grows (design specification, section 10).
