@@ -134,13 +134,15 @@ The findings are listed in the following table.
      - critical
      - The store holds 1024 cells in four banks.
      - Cell budget in the design specification, section 5; flow-control
-       assertion ``a_pool_budget``. Synthesis is not run yet.
+       assertion ``a_pool_budget``; ``make synth`` lists the macros (four
+       fakeram7_256x256 and twelve fakeram7_256x32).
    * - DR-13
      - The hot-plug and INTx logic is about 6% of the default build, so the
        minimum build cannot be 15% smaller.
      - major
      - No fix without padding. The figure is reported as measured.
-     - Not measured yet (synthesis).
+     - ``make synth`` on both builds. The minimum build is not smaller yet,
+       because the port services it removes are not built.
    * - SR-1
      - After a link bounce, the credits of old TLPs still stored were returned
        to the new link on top of its InitFC, so the partner held credits that
