@@ -171,8 +171,10 @@ The core presents, per port and class, cumulative credit limits in the base
 specification's field widths (8-bit header, 12-bit data, no scaling). While
 ``link_up`` is low the presented values are the initial advertisement, which
 the link layer sends in InitFC. After link-up a limit only grows, modulo the
-field width. Whenever a limit has grown, ``updfc_req`` for that class rises and
-stays high until the link layer answers with ``updfc_ack``. The UpdateFC DLLP
+field width. Whenever a limit differs from the value last acknowledged,
+``updfc_req`` for that class rises, at least 16 cycles after that class's
+previous acknowledge, and stays high until the link layer answers with
+``updfc_ack``. The UpdateFC DLLP
 carries the limits presented in the cycle of the acknowledge. The link layer
 may acknowledge at any time after the request, including the same cycle.
 
@@ -188,8 +190,9 @@ Port      Posted (H / D)   Non-posted       Completion
 Limits grow by two mechanisms. Credits of every TLP received on port n are
 returned to port n when the TLP leaves the store: when it has been transmitted,
 dropped, or answered by the switch. While a partner's available credits in
-the posted or completion class of port 1 to 4, or of port 0, stay below one
-largest TLP (one header or 32 data credits), the core grants that class one
+the posted or completion class of any port, counted as the limit the core has
+reached minus the credits it has received, stay below one largest TLP (one
+header or 32 data credits), the core grants that class one
 more header and 32 data credits from the shared pool, up to the class's cap of
 160 cells (ports 1 to 4) or 300 cells (port 0). Credits granted are never
 withdrawn. The non-posted class never grows.
