@@ -171,5 +171,6 @@ no known data corruption or hang.
 - The sources are hand-aligned and have not been run through Verible, because
   its formatting removes the column alignment of parameters. A flag set that
   keeps both is open.
-- `make test` takes about 10 minutes and `.ci/run` about 25 minutes on 8
-  cores, above the ten-minute aim.
+- `.ci/run` takes about 14 minutes on 8 cores (`make test` about 6,
+  `make mutants` about 7), above the ten-minute aim. A machine with 2 cores
+  takes several times as long.
