@@ -32,7 +32,7 @@ def build_root() -> Path:
 
 
 def run_unit(name: str, toplevel: str, files: list[str], module: str, case_dir: Path,
-             parameters: dict | None = None) -> list[str]:
+             parameters: dict | None = None, testcase: str | None = None) -> list[str]:
     """Build toplevel from rtl files and run cocotb module; return failures."""
     if str(case_dir) not in sys.path:
         sys.path.insert(0, str(case_dir))
@@ -57,6 +57,7 @@ def run_unit(name: str, toplevel: str, files: list[str], module: str, case_dir: 
     try:
         runner.test(
             test_module=module,
+            testcase=testcase,
             hdl_toplevel=toplevel,
             build_dir=out,
             test_dir=out,

@@ -2,16 +2,14 @@
 # test_store_unit.py : pytest runner for the csw_store unit tests
 # =============================================================================
 
-import os
+import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_results, get_runner
 
-UNIT_DIR = Path(__file__).resolve().parent
-REPO     = UNIT_DIR.parents[2]
-RTL_DIR  = Path(os.environ.get("CSW_RTL_DIR", REPO / "rtl")).resolve()
-SEED     = int(os.environ.get("SEED", "1") or "1")
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from unit_run import run_unit  # noqa: E402
 
 SOURCES = [
     "csw_pkg.sv",
@@ -38,27 +36,6 @@ BUILDS = {
 @pytest.mark.parametrize("build", sorted(BUILDS))
 def test_store(build):
     parameters, testcases = BUILDS[build]
-    tag        = build if RTL_DIR == (REPO / "rtl").resolve() else f"{build}-{RTL_DIR.name}"
-    root       = os.environ.get("CSW_UNIT_BUILD_DIR", "")
-    build_dir  = (Path(root).resolve() if root else REPO / "build" / "unit") / f"store_{tag}"
-    runner     = get_runner("verilator")
-    runner.build(
-        sources=[RTL_DIR / name for name in SOURCES],
-        hdl_toplevel="csw_store",
-        parameters=parameters,
-        build_args=["--assert", "--x-initial", "unique", "--x-assign", "unique",
-                    "-Wno-fatal", "-O2"],
-        build_dir=build_dir,
-        always=True,
-    )
-    results = runner.test(
-        hdl_toplevel="csw_store",
-        test_module="store_tests",
-        testcase=testcases,
-        test_dir=build_dir,
-        seed=SEED,
-        plusargs=["+verilator+rand+reset+2"],
-        extra_env={"PYTHONPATH": os.pathsep.join([str(UNIT_DIR), os.environ.get("PYTHONPATH", "")])},
-    )
-    total, failed = get_results(results)
-    assert total > 0 and failed == 0, f"{failed} of {total} store tests failed"
+    failures = run_unit(f"store_{build}", "csw_store", SOURCES, "store_tests",
+                        Path(__file__).resolve().parent, parameters, testcases)
+    assert not failures, "\n".join(failures)
