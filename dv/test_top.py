@@ -26,7 +26,7 @@ WAIVERS    = REPO_DIR / "syn" / "lint_waivers.vlt"
 BUILD      = os.environ.get("BUILD", "").strip()
 SEED       = int(os.environ.get("SEED", "1") or "1")
 SELECTION  = [name for name in re.split(r"[\s,]+", os.environ.get("TESTS", "")) if name]
-JOBS       = max(1, min(8, os.cpu_count() or 1))
+JOBS       = max(1, int(os.environ.get("CSW_JOBS", "0") or "0") or min(8, os.cpu_count() or 1))
 
 # Long modules first, so the pool finishes early
 MODULE_COST = {

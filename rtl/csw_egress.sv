@@ -40,6 +40,7 @@ module csw_egress
   output logic [SRC_W-1:0]                       o_ret_src,
   output logic [1:0]                             o_ret_cls,
   output logic [TLP_DCRED_W-1:0]                 o_ret_data,
+  input  logic                                   i_ret_ready,
 
   // TX stream
   input  logic                                   i_link_up,
@@ -545,7 +546,8 @@ module csw_egress
 
   assign {head_free_cell, head_ret_src, head_ret_cls, head_ret_data} = head_entry;
 
-  assign head_free_req = head_valid;
+  // A return not yet taken by csw_fc holds the next head free back
+  assign head_free_req = head_valid && (!ret_valid_r || i_ret_ready);
   assign head_take     = head_free_req && i_rd_gnt;
   assign head_full     = !head_room;
 
@@ -553,7 +555,7 @@ module csw_egress
     if (!i_rst_n) begin
       ret_valid_r <= 1'b0;
     end else begin
-      ret_valid_r <= head_take;
+      ret_valid_r <= head_take || (ret_valid_r && !i_ret_ready);
     end
   end
 
@@ -675,7 +677,9 @@ module csw_egress
 
   // Read operations and head-free slots
   a_ret_after_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ret_valid == $past(head_take));
+    o_ret_valid == $past(head_take || (o_ret_valid && !i_ret_ready)));
+  a_ret_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ret_valid && !i_ret_ready |=> o_ret_valid && $stable({o_ret_src, o_ret_cls, o_ret_data}));
   a_head_read_op : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req && !head_free_req |-> (o_rd_op == RD_READ) == rd_first_r);
   a_head_free_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)

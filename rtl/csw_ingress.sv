@@ -32,6 +32,7 @@ module csw_ingress
   output logic                                   o_ret_valid,
   output logic [1:0]                             o_ret_cls,
   output logic [LEN_DCRED_W-1:0]                 o_ret_data,
+  input  logic                                   i_ret_ready,
 
   // Cell writer
   input  logic [PREALLOC-1:0][CELL_W-1:0]        i_pre_cell,
@@ -565,7 +566,7 @@ module csw_ingress
   assign enq_fire  = o_enq_valid && i_enq_ready;
   assign cfg_fire  = o_cfg_valid && i_cfg_ready;
   assign disc_fire = o_disc_valid && i_disc_ready;
-  assign ret_fire  = o_ret_valid;
+  assign ret_fire  = o_ret_valid && i_ret_ready;
   assign d4_done   = (!d4_enq_r || enq_fire) && (!d4_cfg_r || cfg_fire) && !d4_disc_r
                      && (!d4_ret_r || ret_fire);
 
@@ -697,6 +698,8 @@ module csw_ingress
                                    && $stable(o_enq_cls));
   a_cfg_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cfg_valid && !i_cfg_ready |=> o_cfg_valid && $stable(o_cfg_req));
+  a_ret_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ret_valid && !i_ret_ready |=> o_ret_valid && $stable({o_ret_cls, o_ret_data}));
   a_disc_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_disc_valid && !i_disc_ready |=> o_disc_valid && $stable(o_disc_cell0)
                                      && $stable(o_disc_cell1) && $stable(o_disc_cells));

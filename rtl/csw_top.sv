@@ -363,6 +363,7 @@ module csw_top
   logic [NUM_PORTS-1:0]                            ing_ret_valid;
   logic [NUM_PORTS-1:0][1:0]                       ing_ret_cls;
   logic [NUM_PORTS-1:0][LEN_DCRED_W-1:0]           ing_ret_data;
+  logic [NUM_PORTS-1:0]                            ing_ret_ready;
 
   // Cell writers, ingress ports then the local writer
   logic [NW-1:0][PREALLOC-1:0][CELL_W-1:0]         pre_cell;
@@ -417,6 +418,7 @@ module csw_top
   logic [NUM_PORTS-1:0][SRC_W-1:0]                 egr_ret_src;
   logic [NUM_PORTS-1:0][1:0]                       egr_ret_cls;
   logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0]           egr_ret_data;
+  logic [NUM_PORTS-1:0]                            egr_ret_ready;
 
   // Configuration requests and completions
   logic                                            cfg_valid;
@@ -453,6 +455,7 @@ module csw_top
       .o_ret_valid  (ing_ret_valid[0]),
       .o_ret_cls    (ing_ret_cls[0]),
       .o_ret_data   (ing_ret_data[0]),
+      .i_ret_ready  (ing_ret_ready[0]),
       .i_pre_cell   (pre_cell[0]),
       .i_pre_valid  (pre_valid[0]),
       .o_wr_req     (wr_req[0]),
@@ -502,6 +505,7 @@ module csw_top
       .o_ret_valid  (ing_ret_valid[p]),
       .o_ret_cls    (ing_ret_cls[p]),
       .o_ret_data   (ing_ret_data[p]),
+      .i_ret_ready  (ing_ret_ready[p]),
       .i_pre_cell   (pre_cell[p]),
       .i_pre_valid  (pre_valid[p]),
       .o_wr_req     (wr_req[p]),
@@ -617,6 +621,10 @@ module csw_top
     .i_tx_cons_data  (tx_cons_data)
   );
 
+  // Every return is taken in the cycle it is offered
+  assign ing_ret_ready = '1;
+  assign egr_ret_ready = '1;
+
   // ===========================================================================
   // Egress
   // ===========================================================================
@@ -648,6 +656,7 @@ module csw_top
       .o_ret_src       (egr_ret_src[0]),
       .o_ret_cls       (egr_ret_cls[0]),
       .o_ret_data      (egr_ret_data[0]),
+      .i_ret_ready     (egr_ret_ready[0]),
       .i_link_up       (link_up[0]),
       .o_tx_valid      (tx_valid[0]),
       .i_tx_ready      (tx_ready[0]),
@@ -686,6 +695,7 @@ module csw_top
       .o_ret_src       (egr_ret_src[p]),
       .o_ret_cls       (egr_ret_cls[p]),
       .o_ret_data      (egr_ret_data[p]),
+      .i_ret_ready     (egr_ret_ready[p]),
       .i_link_up       (link_up[p]),
       .o_tx_valid      (tx_valid[p]),
       .i_tx_ready      (tx_ready[p]),
@@ -743,7 +753,7 @@ module csw_top
     .o_enq_port      (enq_port[NUM_PORTS]),
     .o_enq_cls       (enq_cls[NUM_PORTS]),
     .o_enq_desc      (enq_desc[NUM_PORTS]),
-    .i_egr_ret_valid (egr_ret_valid),
+    .i_egr_ret_valid (egr_ret_valid & egr_ret_ready),
     .i_egr_ret_src   (egr_ret_src),
     .i_egr_ret_data  (egr_ret_data),
     .i_ing_evt       (ing_evt),

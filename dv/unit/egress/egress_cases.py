@@ -170,6 +170,7 @@ class EgressEnv:
         dut.i_rd_link.value       = 0
         dut.i_link_up.value       = 1
         dut.i_tx_ready.value      = 0
+        dut.i_ret_ready.value     = 1
 
     def add_tlp(self, cls=None, cells=None):
         cls = self.rng.randrange(NUM_CLS) if cls is None else cls

@@ -84,6 +84,7 @@ class IngressEnv:
         dut.i_disc_ready.value = 0
         dut.i_enq_ready.value = 0
         dut.i_cfg_ready.value = 0
+        dut.i_ret_ready.value = 0
         self.drive_cfg()
         self.drive_cl()
         self.drive_pre()
@@ -173,7 +174,9 @@ class IngressEnv:
             dut.i_cfg_ready.value = cfg_ready
             if int(dut.o_cfg_valid.value) and cfg_ready:
                 self.cfg.append(unpack(CFG_REQ, int(dut.o_cfg_req.value)))
-            if int(dut.o_ret_valid.value):
+            ret_ready = int(self.rng.random() < self.ready_rate)
+            dut.i_ret_ready.value = ret_ready
+            if int(dut.o_ret_valid.value) and ret_ready:
                 self.ret.append((int(dut.o_ret_cls.value), int(dut.o_ret_data.value)))
             evt = int(dut.o_evt.value)
             for i, name in enumerate(EVT_BITS):
