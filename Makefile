@@ -41,7 +41,7 @@ ELAB_TARGETS   := $(addprefix elab-,$(BUILDS))
 .PHONY: help lint test elab model mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 help:
-	@echo "targets: lint test elab model mutants clean"
+	@echo "targets: lint test elab model mutants size synth clean"
 	@echo "test options: BUILD=\"-GHOTPLUG_EN=0 -GINTX_EN=0\" TESTS=<name>[,<name>] SEED=<n>"
 
 # =============================================================================
@@ -94,13 +94,27 @@ $(ELAB_TARGETS): elab-%:
 SYNTH_DIR      := build/synth
 SYNTH_CONFIG   := syn/config.mk
 SYNTH_TARGETS  := $(addprefix synth-,$(BUILDS))
+SIZE_DIR       := build/size
+SIZE_TARGETS   := $(addprefix size-,$(BUILDS))
 
-.PHONY: synth $(SYNTH_TARGETS)
+.PHONY: synth size $(SYNTH_TARGETS) $(SIZE_TARGETS)
 
 synth: $(SYNTH_TARGETS)
 
+# Hierarchical count per unit: generic Yosys cells with the macros as black
+# boxes, beside the flow's flat count of mapped standard cells
+size: $(SIZE_TARGETS)
+
+$(SIZE_TARGETS): size-%:
+	@mkdir -p $(SIZE_DIR)
+	@TMPDIR=/tmp yosys -q -l $(SIZE_DIR)/$*.log \
+	  -p "read_verilog syn/fakeram_stubs.v; read_slang -DSYNTHESIS -DCSW_ASAP7_MACROS --keep-hierarchy --top $(TOP) $(PARAMS_$*) -F $(FILE_LIST); synth -top $(TOP) -noabc; stat" \
+	  >/dev/null 2>&1 || { echo "size $*: Yosys failed, log in $(SIZE_DIR)/$*.log"; exit 1; }
+	@echo "size $*: hierarchical count"
+	@awk -f syn/size.awk $(SIZE_DIR)/$*.log
+
 # TMPDIR is kept short because abc inside Yosys can hang under a long one
-$(SYNTH_TARGETS): synth-%:
+$(SYNTH_TARGETS): synth-%: size-%
 	@test -n "$(FLOW_HOME)" || { echo "synth $*: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)/$*
 	cd $(SYNTH_DIR)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
