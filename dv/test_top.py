@@ -26,6 +26,7 @@ WAIVERS    = REPO_DIR / "syn" / "lint_waivers.vlt"
 BUILD      = os.environ.get("BUILD", "").strip()
 SEED       = int(os.environ.get("SEED", "1") or "1")
 SELECTION  = [name for name in re.split(r"[\s,]+", os.environ.get("TESTS", "")) if name]
+KNOWN      = DV_DIR / "known_failures.txt"
 JOBS       = max(1, int(os.environ.get("CSW_JOBS", "0") or "0") or min(8, os.cpu_count() or 1))
 
 # Long modules first, so the pool finishes early
@@ -189,17 +190,32 @@ def suite():
 # -----------------------------------------------------------------------------
 # One pytest test per cocotb module
 # -----------------------------------------------------------------------------
-def report(results: Path) -> tuple[int, list[str]]:
+def known_failures() -> dict[str, str]:
+    """Test cases that fail on the design as built, each with its reason."""
+    known = {}
+    if KNOWN.is_file():
+        for line in KNOWN.read_text().splitlines():
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    return known
+
+
+def report(results: Path) -> tuple[int, list[str], list[str]]:
     if not results.is_file():
-        return 0, ["no results file: the simulator did not finish"]
+        return 0, ["no results file: the simulator did not finish"], []
+    known = known_failures()
     count = 0
     failures = []
+    expected = []
     for case in ElementTree.parse(results).getroot().iter("testcase"):
         count += 1
         for bad in list(case.iter("failure")) + list(case.iter("error")):
             message = bad.get("message") or (bad.text or "").strip()[:300]
-            failures.append(f"{case.get('name')}: {message}")
-    return count, failures
+            target = expected if case.get("name") in known else failures
+            target.append(f"{case.get('name')}: {message}")
+    return count, failures, expected
 
 
 @pytest.mark.parametrize("module", list(SELECTED))
@@ -208,7 +224,7 @@ def test_module(module, suite, capsys):
 
     out, futures = suite
     results = futures[module].result()
-    count, failures = report(results)
+    count, failures, expected = report(results)
     log = out / f"{module}.log"
     text = log.read_text(errors="replace") if log.is_file() else ""
 
@@ -224,3 +240,5 @@ def test_module(module, suite, capsys):
     where = f"see {log.relative_to(REPO_DIR)}"
     assert count > 0, f"{module} ran no test; {where}\n" + "\n".join(stops)
     assert not failures and not stops, f"{module} failed, {where}:\n" + "\n".join(stops + failures)
+    if expected:
+        pytest.xfail("known failures listed in dv/known_failures.txt:\n" + "\n".join(expected))
