@@ -56,18 +56,19 @@ module csw_egress
   // Sizes and weights
   // ===========================================================================
   localparam bit WIDE       = (BEAT_DW == CELL_DW);
+  localparam int BEAT_BITS  = BEAT_DW * 32;
 
-  // Upstream reads one cell per cycle with RD_LAT reads in flight and one cell
-  // on the stream, so it needs one more slot than a half-rate downstream port.
-  localparam int BUF_CELLS  = WIDE ? 4 : 3;
-  localparam int BUF_CNT_W  = $clog2(BUF_CELLS + 1);
-  localparam int TLP_SLOTS  = 4;
+  // Reads are paced by registered counts only, so a cell is held from its
+  // grant until its last beat enters the output register: RD_LAT cycles
+  // upstream, one more downstream. One cell per cycle upstream then needs
+  // RD_LAT + 1 skid cells, one per two cycles downstream RD_LAT.
+  localparam int SKID_CELLS = WIDE ? RD_LAT + 1 : RD_LAT;
+  localparam int SKID_PTR_W = $clog2(SKID_CELLS);
+  localparam int SKID_CNT_W = $clog2(SKID_CELLS + 1);
+  localparam int TLP_SLOTS  = WIDE ? 4 : 3;
   localparam int TLP_CNT_W  = $clog2(TLP_SLOTS + 1);
   localparam int DWC_W      = 4;
-  localparam int CELL_ENT_W = CELL_BITS + 2 + DWC_W;
   localparam int TLP_ENT_W  = CELL_W + SRC_W + 2 + TLP_DCRED_W;
-  localparam int HEAD_SLOTS = 2;
-  localparam int HEAD_CNT_W = $clog2(HEAD_SLOTS + 1);
 
   if ((PORT_ID == 0) != WIDE) begin : g_bad_width
     $error("csw_egress: port 0 takes full cells per beat, ports 1 to 4 half cells");
@@ -101,6 +102,22 @@ module csw_egress
   endfunction
 
   // ===========================================================================
+  // Link state
+  // ===========================================================================
+  // The launch decision sees link-up one cycle late, which keeps the input
+  // off the dequeue path into the queue. A TLP launched in the cycle the link
+  // falls is dropped with the others, and its consumption is not reported.
+  logic link_up_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_up_r <= 1'b0;
+    end else begin
+      link_up_r <= i_link_up;
+    end
+  end
+
+  // ===========================================================================
   // Credit check and class arbitration
   // ===========================================================================
   logic [NUM_CLS-1:0] hdr_ok;
@@ -118,20 +135,20 @@ module csw_egress
 
   logic               pend_valid_r;
   logic               tlp_room;
-  logic               head_room;
 
+  // A TLP needs at most 32 data credits, so only the low bits are compared
   always_comb begin
     for (int c = 0; c < NUM_CLS; c++) begin
       hdr_ok[c]    = i_tx_hdr_inf[c] || (i_tx_hdr_avail[c] != '0);
       data_ok[c]   = i_tx_data_inf[c] ||
-                     (i_tx_data_avail[c] >= DCRED_W'(i_head_desc[c].tx_data));
+                     (i_tx_data_avail[c][DCRED_W-1:TLP_DCRED_W] != '0) ||
+                     (i_tx_data_avail[c][TLP_DCRED_W-1:0] >= i_head_desc[c].tx_data);
       cls_ready[c] = i_head_valid[c] && i_head_eligible[c] && hdr_ok[c] && data_ok[c];
     end
   end
 
-  // A launch waits for a free pending slot, TLP slot and head-free slot, all
-  // registered, so the read grant never reaches o_deq in the same cycle.
-  assign launch_room = i_link_up && !pend_valid_r && tlp_room && head_room;
+  // Launch room is all registered, so the read grant never reaches o_deq
+  assign launch_room = link_up_r && !pend_valid_r && tlp_room;
   assign launch      = launch_room && (cls_ready != '0);
 
   // Rotating priority from the class holding the turn
@@ -150,7 +167,9 @@ module csw_egress
     end
   end
 
-  assign launch_desc = i_head_desc[launch_cls];
+  assign launch_desc = (launch_cls == CLS_P)  ? i_head_desc[CLS_P]
+                     : (launch_cls == CLS_NP) ? i_head_desc[CLS_NP]
+                                              : i_head_desc[CLS_CPL];
 
   // Weighted turn, a class keeps the turn until it has used its weight
   always_comb begin
@@ -185,32 +204,27 @@ module csw_egress
     o_deq[launch_cls] = launch;
   end
 
-  assign o_tx_cons_valid = launch;
+  assign o_tx_cons_valid = launch && i_link_up;
   assign o_tx_cons_cls   = launch_cls;
   assign o_tx_cons_data  = launch_desc.tx_data;
 
   // ===========================================================================
-  // Launched TLPs, pending slot and chain reader
+  // Pending slot and chain reader
   // ===========================================================================
   logic [CELL_CNT_W-1:0]       launch_cells;
-  logic [DWC_W-1:0]            launch_dw_last;
 
   logic [CELL_W-1:0]           pend_cell0_r;
   logic [CELL_W-1:0]           pend_cell1_r;
   logic [CELL_CNT_W-1:0]       pend_cells_r;
-  logic [DWC_W-1:0]            pend_dw_last_r;
 
   logic [CELL_CNT_W-1:0]       rd_left_r;
   logic                        rd_first_r;
-  logic [DWC_W-1:0]            rd_dw_last_r;
   logic [1:0][CELL_W-1:0]      addr_q_r;
   logic [1:0]                  addr_cnt_r;
 
   logic [RD_LAT-1:0]              tag_valid_r;
   logic [RD_LAT-1:0]              tag_first_r;
-  logic [RD_LAT-1:0]              tag_last_r;
   logic [RD_LAT-1:0]              tag_want_r;
-  logic [RD_LAT-1:0][DWC_W-1:0]   tag_dwc_r;
 
   logic                        reader_free;
   logic                        load_pend;
@@ -219,9 +233,10 @@ module csw_egress
   logic [CELL_W-1:0]           load_cell0;
   logic [CELL_W-1:0]           load_cell1;
   logic [CELL_CNT_W-1:0]       load_cells;
-  logic [DWC_W-1:0]            load_dw_last;
 
   logic                        link_next;
+  logic [SKID_CNT_W-1:0]       slot_count_r;
+  logic [SKID_CNT_W-1:0]       held;
   logic                        rd_room;
   logic                        rd_want;
   logic                        rd_take;
@@ -229,13 +244,10 @@ module csw_egress
   logic [CELL_W-1:0]           head_free_cell;
   logic                        addr_pop;
   logic                        addr_push;
-  logic [BUF_CNT_W-1:0]        buf_count;
-  logic [BUF_CNT_W-1:0]        inflight;
+  logic                        addr_load0;
+  logic                        addr_load1;
 
-  // Cells and length of the last cell
-  assign launch_cells   = CELL_CNT_W'((9'(launch_desc.dwords) + 9'd7) >> 3);
-  assign launch_dw_last = (launch_desc.dwords[2:0] == '0) ? FULL_CELL
-                                                          : DWC_W'(launch_desc.dwords[2:0]);
+  assign launch_cells = CELL_CNT_W'((9'(launch_desc.dwords) + 9'd7) >> 3);
 
   // Reader loading, from the pending slot first
   assign reader_free = (rd_left_r == '0) || ((rd_left_r == CELL_CNT_W'(1)) && rd_take);
@@ -246,7 +258,6 @@ module csw_egress
   assign load_cell0   = pend_valid_r ? pend_cell0_r   : launch_desc.cell0;
   assign load_cell1   = pend_valid_r ? pend_cell1_r   : launch_desc.cell1;
   assign load_cells   = pend_valid_r ? pend_cells_r   : launch_cells;
-  assign load_dw_last = pend_valid_r ? pend_dw_last_r : launch_dw_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -263,7 +274,15 @@ module csw_egress
       pend_cell0_r   <= launch_desc.cell0;
       pend_cell1_r   <= launch_desc.cell1;
       pend_cells_r   <= launch_cells;
-      pend_dw_last_r <= launch_dw_last;
+    end
+  end
+
+  // Cells granted and not yet in the output register, all from flops, so the
+  // TX ready never reaches the read request.
+  always_comb begin
+    held = slot_count_r;
+    for (int s = 0; s < RD_LAT; s++) begin
+      held = held + SKID_CNT_W'(tag_valid_r[s]);
     end
   end
 
@@ -271,15 +290,7 @@ module csw_egress
   // The bypass keeps one read per cycle along a chain, because cell k+2 is
   // named by the link of cell k, which arrives RD_LAT cycles after its grant.
   assign link_next = tag_valid_r[RD_LAT-1] && tag_want_r[RD_LAT-1];
-
-  always_comb begin
-    inflight = '0;
-    for (int s = 0; s < RD_LAT; s++) begin
-      inflight = inflight + BUF_CNT_W'(tag_valid_r[s]);
-    end
-  end
-
-  assign rd_room   = (buf_count + inflight) < BUF_CNT_W'(BUF_CELLS);
+  assign rd_room   = (held < SKID_CNT_W'(SKID_CELLS));
   assign rd_want   = rd_room && ((addr_cnt_r != '0) || link_next);
   assign rd_take   = rd_want && !head_free_req && i_rd_gnt;
 
@@ -299,7 +310,7 @@ module csw_egress
   assign addr_pop  = rd_take && (addr_cnt_r != '0);
   assign addr_push = link_next && !(rd_take && (addr_cnt_r == '0));
 
-  // Address queue
+  // Address queue, entry 0 is requested first
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       addr_cnt_r <= '0;
@@ -310,17 +321,17 @@ module csw_egress
     end
   end
 
+  assign addr_load0 = load || (addr_pop && ((addr_cnt_r == 2'd2) || addr_push)) ||
+                      (addr_push && (addr_cnt_r == '0));
+  assign addr_load1 = load || (addr_push && ((addr_cnt_r - 2'(addr_pop)) == 2'd1));
+
   always_ff @(posedge i_clk) begin
-    if (load) begin
-      addr_q_r[0] <= load_cell0;
-      addr_q_r[1] <= load_cell1;
-    end else begin
-      if (addr_pop) begin
-        addr_q_r[0] <= addr_q_r[1];
-      end
-      if (addr_push) begin
-        addr_q_r[addr_cnt_r - 2'(addr_pop)] <= i_rd_link.next1;
-      end
+    if (addr_load0) begin
+      addr_q_r[0] <= load ? load_cell0
+                   : ((addr_cnt_r == 2'd2) ? addr_q_r[1] : i_rd_link.next1);
+    end
+    if (addr_load1) begin
+      addr_q_r[1] <= load ? load_cell1 : i_rd_link.next1;
     end
   end
 
@@ -337,14 +348,14 @@ module csw_egress
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      rd_first_r   <= 1'b1;
-      rd_dw_last_r <= load_dw_last;
+      rd_first_r <= 1'b1;
     end else if (rd_take) begin
-      rd_first_r   <= 1'b0;
+      rd_first_r <= 1'b0;
     end
   end
 
-  // Tags of reads in flight
+  // Tags of reads in flight. The last flag and dword count of a cell come
+  // with its link entry.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tag_valid_r <= '0;
@@ -356,58 +367,192 @@ module csw_egress
   always_ff @(posedge i_clk) begin
     for (int s = RD_LAT - 1; s > 0; s--) begin
       tag_first_r[s] <= tag_first_r[s-1];
-      tag_last_r[s]  <= tag_last_r[s-1];
       tag_want_r[s]  <= tag_want_r[s-1];
-      tag_dwc_r[s]   <= tag_dwc_r[s-1];
     end
     tag_first_r[0] <= rd_first_r;
-    tag_last_r[0]  <= (rd_left_r == CELL_CNT_W'(1));
     tag_want_r[0]  <= rd_take && (rd_left_r >= CELL_CNT_W'(3));
-    tag_dwc_r[0]   <= (rd_left_r == CELL_CNT_W'(1)) ? rd_dw_last_r : FULL_CELL;
   end
 
   // ===========================================================================
-  // Prefetch buffer and TLP slots
+  // Skid cells and output register
   // ===========================================================================
-  logic                      cap_valid;
-  logic [CELL_ENT_W-1:0]     cap_entry;
-  logic                      buf_valid;
-  logic                      buf_pop;
-  logic [CELL_ENT_W-1:0]     buf_entry;
-  logic                      buf_ready_unused;
-  logic [CELL_BITS-1:0]      head_data;
-  logic                      head_first;
-  logic                      head_last;
-  logic [DWC_W-1:0]          head_dwc;
+  // A returning cell goes straight to the output register when nothing is
+  // ahead of it and the register moves, and into a skid cell otherwise. The
+  // output register moves on TX ready alone, which is the only place the
+  // ready input reaches.
+  logic                                  cap_valid;
+  logic [CELL_BITS-1:0]                  slot_data_r [SKID_CELLS];
+  logic                                  slot_first_r [SKID_CELLS];
+  logic                                  slot_last_r [SKID_CELLS];
+  logic [DWC_W-1:0]                      slot_dwc_r [SKID_CELLS];
+  logic [SKID_PTR_W-1:0]                 slot_wr_r;
+  logic [SKID_PTR_W-1:0]                 slot_rd_r;
+  logic                                  slot_push;
+  logic                                  slot_pop;
 
-  logic [TLP_ENT_W-1:0]      tlp_push_entry;
-  logic                      tlp_valid;
-  logic                      tlp_pop;
-  logic [TLP_ENT_W-1:0]      tlp_entry;
-  logic [TLP_CNT_W-1:0]      tlp_count;
+  logic                                  from_slot;
+  logic                                  head_avail;
+  logic                                  head_first;
+  logic                                  head_last;
+  logic [DWC_W-1:0]                      head_dwc;
+  logic [CELL_BITS-1:0]                  head_data;
 
-  assign cap_valid = tag_valid_r[RD_LAT-1];
-  assign cap_entry = {i_rd_data,
-                      tag_first_r[RD_LAT-1],
-                      tag_last_r[RD_LAT-1],
-                      tag_dwc_r[RD_LAT-1]};
+  logic                                  cell_done;
+  logic [BEAT_BITS-1:0]                  beat_data;
+  logic [BEAT_DW-1:0]                    beat_dwen;
+  logic                                  beat_sop;
+  logic                                  beat_eop;
 
-  csw_fifo #(
-    .WIDTH (CELL_ENT_W),
-    .DEPTH (BUF_CELLS)
-  ) u_cell_buf (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (cap_valid),
-    .o_ready (buf_ready_unused),
-    .i_data  (cap_entry),
-    .o_valid (buf_valid),
-    .i_ready (buf_pop),
-    .o_data  (buf_entry),
-    .o_count (buf_count)
-  );
+  logic                                  out_valid_r;
+  logic                                  out_sop_r;
+  logic                                  out_eop_r;
+  logic [BEAT_BITS-1:0]                  out_data_r;
+  logic [BEAT_DW-1:0]                    out_dwen_r;
+  logic                                  keep_r;
+  logic                                  advance;
+  logic                                  beat_load;
+  logic                                  beat_take;
+  logic                                  tlp_end;
 
-  assign {head_data, head_first, head_last, head_dwc} = buf_entry;
+  function automatic logic [SKID_PTR_W-1:0] slot_after(input logic [SKID_PTR_W-1:0] ptr);
+    return (ptr == SKID_PTR_W'(SKID_CELLS - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign cap_valid  = tag_valid_r[RD_LAT-1];
+  assign from_slot  = (slot_count_r != '0);
+  assign head_avail = from_slot || cap_valid;
+  assign head_first = from_slot ? slot_first_r[slot_rd_r] : tag_first_r[RD_LAT-1];
+  assign head_last  = from_slot ? slot_last_r[slot_rd_r]  : i_rd_link.last;
+  assign head_dwc   = from_slot ? slot_dwc_r[slot_rd_r]   : i_rd_link.dw_count;
+  assign head_data  = slot_data_r[slot_rd_r];
+
+  // Beats of a cut TLP are thrown away while keep_r is low
+  assign advance   = !out_valid_r || i_tx_ready || !keep_r;
+  assign beat_load = advance && head_avail;
+  assign beat_take = out_valid_r && (i_tx_ready || !keep_r);
+  assign tlp_end   = beat_take && out_eop_r;
+  assign slot_pop  = advance && from_slot && cell_done;
+  assign slot_push = cap_valid && !(advance && !from_slot && cell_done);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_wr_r    <= '0;
+      slot_rd_r    <= '0;
+      slot_count_r <= '0;
+    end else begin
+      if (slot_push) begin
+        slot_wr_r <= slot_after(slot_wr_r);
+      end
+      if (slot_pop) begin
+        slot_rd_r <= slot_after(slot_rd_r);
+      end
+      slot_count_r <= slot_count_r + SKID_CNT_W'(slot_push) - SKID_CNT_W'(slot_pop);
+    end
+  end
+
+  for (genvar k = 0; k < SKID_CELLS; k++) begin : g_slot
+    always_ff @(posedge i_clk) begin
+      if (slot_push && (slot_wr_r == SKID_PTR_W'(k))) begin
+        slot_data_r[k]  <= i_rd_data;
+        slot_first_r[k] <= tag_first_r[RD_LAT-1];
+        slot_last_r[k]  <= i_rd_link.last;
+        slot_dwc_r[k]   <= i_rd_link.dw_count;
+      end
+    end
+  end
+
+  if (WIDE) begin : g_wide
+    assign cell_done = 1'b1;
+    assign beat_data = from_slot ? head_data : i_rd_data;
+    assign beat_dwen = dword_mask(head_dwc);
+    assign beat_sop  = head_first;
+    assign beat_eop  = head_last;
+  end else begin : g_narrow
+    localparam int HALF_BITS = CELL_BITS / 2;
+    localparam logic [DWC_W-1:0] HALF_DW = DWC_W'(CELL_DW / 2);
+
+    logic               upper_r;
+    logic               short_cell;
+    logic [DWC_W-1:0]   beat_dwc;
+    logic [CELL_DW-1:0] beat_mask;
+
+    // A last cell of at most four dwords goes out in one beat. The upper
+    // half is pending only for the oldest skid cell.
+    assign short_cell = (head_dwc <= HALF_DW);
+    assign cell_done  = upper_r || short_cell;
+    assign beat_eop   = head_last && cell_done;
+    assign beat_dwc   = upper_r ? (head_dwc - HALF_DW)
+                                : (short_cell ? head_dwc : HALF_DW);
+    assign beat_mask  = dword_mask(beat_dwc);
+    assign beat_dwen  = beat_mask[BEAT_DW-1:0];
+    assign beat_sop   = head_first && !upper_r;
+    assign beat_data  = !from_slot ? i_rd_data[HALF_BITS-1:0]
+                      : (upper_r ? head_data[CELL_BITS-1:HALF_BITS] : head_data[HALF_BITS-1:0]);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        upper_r <= 1'b0;
+      end else if (beat_load) begin
+        upper_r <= !cell_done;
+      end
+    end
+
+    // verilator lint_off UNUSEDSIGNAL
+    // Enables above the beat width are always clear on a narrow port, and the
+    // upper half of a returning cell always waits in a skid cell
+    logic [CELL_DW-BEAT_DW-1:0] mask_unused;
+    logic [HALF_BITS-1:0]       upper_unused;
+    assign mask_unused  = beat_mask[CELL_DW-1:BEAT_DW];
+    assign upper_unused = i_rd_data[CELL_BITS-1:HALF_BITS];
+    // verilator lint_on UNUSEDSIGNAL
+
+`ifndef SYNTHESIS
+    a_upper_in_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upper_r |-> from_slot);
+`endif
+  end
+
+  // Output register, data loaded only with a beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      out_sop_r   <= 1'b0;
+      out_eop_r   <= 1'b0;
+    end else if (advance) begin
+      out_valid_r <= head_avail;
+      out_sop_r   <= beat_sop;
+      out_eop_r   <= beat_eop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_load) begin
+      out_data_r <= beat_data;
+      out_dwen_r <= beat_dwen;
+    end
+  end
+
+  // ===========================================================================
+  // TLP slots, link-down drop and head free
+  // ===========================================================================
+  // A TLP holds its slot from launch until its head cell is freed. Slots end
+  // in launch order, so the oldest slot is always the next head to free.
+  logic [TLP_ENT_W-1:0]   tlp_push_entry;
+  logic                   tlp_valid;
+  logic [TLP_ENT_W-1:0]   tlp_entry;
+  logic [TLP_CNT_W-1:0]   tlp_count;
+  logic [TLP_CNT_W-1:0]   ended_r;
+  logic [TLP_CNT_W-1:0]   drop_cnt_r;
+  logic [TLP_CNT_W-1:0]   drop_cnt_nxt;
+  logic                   head_take;
+  logic [SRC_W-1:0]       head_ret_src;
+  logic [1:0]             head_ret_cls;
+  logic [TLP_DCRED_W-1:0] head_ret_data;
+
+  logic                   ret_valid_r;
+  logic [SRC_W-1:0]       ret_src_r;
+  logic [1:0]             ret_cls_r;
+  logic [TLP_DCRED_W-1:0] ret_data_r;
 
   assign tlp_push_entry = {launch_desc.cell0,
                            launch_desc.ret_src,
@@ -424,132 +569,47 @@ module csw_egress
     .o_ready (tlp_room),
     .i_data  (tlp_push_entry),
     .o_valid (tlp_valid),
-    .i_ready (tlp_pop),
+    .i_ready (head_take),
     .o_data  (tlp_entry),
     .o_count (tlp_count)
   );
 
-  // ===========================================================================
-  // TX stream
-  // ===========================================================================
-  logic                   drop_now;
-  logic [TLP_CNT_W-1:0]   drop_cnt_r;
-  logic                   beat_ready;
-  logic                   beat_hold;
-  logic                   beat_take;
-  logic                   beat_eop;
-  logic                   cell_done;
-  logic                   head_full;
+  assign {head_free_cell, head_ret_src, head_ret_cls, head_ret_data} = tlp_entry;
 
-  // Every TLP launched before a link-down is discarded whole, because its
-  // credits were taken from the old partner and part of it may already have
-  // gone out. Beats are drained with tx_valid low.
-  assign drop_now  = !i_link_up || (drop_cnt_r != '0);
+  // TLPs whose end beat has left and whose head is not yet freed
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ended_r <= '0;
+    end else begin
+      ended_r <= ended_r + TLP_CNT_W'(tlp_end) - TLP_CNT_W'(head_take);
+    end
+  end
 
-  // TLPs already launched can end while the head-free slots are full, so an
-  // end beat is held back until a slot drains. The slots fill only on this
-  // port's own end beats, so a beat already presented is never withdrawn.
-  assign beat_hold  = beat_eop && head_full;
-  assign beat_ready = buf_valid && !beat_hold;
-  assign beat_take  = beat_ready && (drop_now || i_tx_ready);
-  assign buf_pop    = beat_take && cell_done;
-  assign tlp_pop    = beat_take && beat_eop;
-
-  assign o_tx_valid = beat_ready && !drop_now;
+  // Every TLP launched before the link was seen down is dropped whole,
+  // because its credits were taken from the old partner and part of it may
+  // already have gone out. Its beats are drained with tx_valid low.
+  always_comb begin
+    drop_cnt_nxt = drop_cnt_r;
+    if (!link_up_r) begin
+      drop_cnt_nxt = tlp_count - ended_r - TLP_CNT_W'(tlp_end);
+    end else if (tlp_end && (drop_cnt_r != '0)) begin
+      drop_cnt_nxt = drop_cnt_r - TLP_CNT_W'(1);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       drop_cnt_r <= '0;
-    end else if (!i_link_up) begin
-      drop_cnt_r <= tlp_count - TLP_CNT_W'(tlp_pop);
-    end else if (tlp_pop && (drop_cnt_r != '0)) begin
-      drop_cnt_r <= drop_cnt_r - TLP_CNT_W'(1);
+      keep_r     <= 1'b0;
+    end else begin
+      drop_cnt_r <= drop_cnt_nxt;
+      keep_r     <= i_link_up && (drop_cnt_nxt == '0);
     end
   end
-
-  if (WIDE) begin : g_wide
-    assign cell_done = 1'b1;
-    assign beat_eop  = head_last;
-    assign o_tx_data = head_data;
-    assign o_tx_dwen = dword_mask(head_dwc);
-    assign o_tx_sop  = head_first;
-    assign o_tx_eop  = head_last;
-  end else begin : g_narrow
-    localparam int HALF_BITS = CELL_BITS / 2;
-    localparam logic [DWC_W-1:0] HALF_DW = DWC_W'(CELL_DW / 2);
-
-    logic              upper_r;
-    logic              short_cell;
-    logic [DWC_W-1:0]  beat_dwc;
-    logic [CELL_DW-1:0] beat_mask;
-
-    // A last cell of at most four dwords goes out in one beat
-    assign short_cell = (head_dwc <= HALF_DW);
-    assign cell_done  = upper_r || short_cell;
-    assign beat_eop   = head_last && cell_done;
-    assign beat_dwc   = upper_r ? (head_dwc - HALF_DW)
-                                : (short_cell ? head_dwc : HALF_DW);
-    assign beat_mask  = dword_mask(beat_dwc);
-
-    assign o_tx_data = upper_r ? head_data[CELL_BITS-1:HALF_BITS] : head_data[HALF_BITS-1:0];
-    assign o_tx_dwen = beat_mask[BEAT_DW-1:0];
-    assign o_tx_sop  = head_first && !upper_r;
-    assign o_tx_eop  = beat_eop;
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        upper_r <= 1'b0;
-      end else if (beat_take) begin
-        upper_r <= !cell_done;
-      end
-    end
-
-    // verilator lint_off UNUSEDSIGNAL
-    // Enables above the beat width are always clear on a narrow port
-    logic [CELL_DW-BEAT_DW-1:0] mask_unused;
-    assign mask_unused = beat_mask[CELL_DW-1:BEAT_DW];
-    // verilator lint_on UNUSEDSIGNAL
-  end
-
-  // ===========================================================================
-  // Head free and credit return
-  // ===========================================================================
-  // The head cell stays owned until the end beat is accepted. Its free then
-  // waits here for a grant, and the credits go back only once it is granted.
-  logic                   head_valid;
-  logic [TLP_ENT_W-1:0]   head_entry;
-  logic                   head_take;
-  logic [HEAD_CNT_W-1:0]  head_count;
-  logic [SRC_W-1:0]       head_ret_src;
-  logic [1:0]             head_ret_cls;
-  logic [TLP_DCRED_W-1:0] head_ret_data;
-
-  logic                   ret_valid_r;
-  logic [SRC_W-1:0]       ret_src_r;
-  logic [1:0]             ret_cls_r;
-  logic [TLP_DCRED_W-1:0] ret_data_r;
-
-  csw_fifo #(
-    .WIDTH (TLP_ENT_W),
-    .DEPTH (HEAD_SLOTS)
-  ) u_head_free (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (tlp_pop),
-    .o_ready (head_room),
-    .i_data  (tlp_entry),
-    .o_valid (head_valid),
-    .i_ready (head_take),
-    .o_data  (head_entry),
-    .o_count (head_count)
-  );
-
-  assign {head_free_cell, head_ret_src, head_ret_cls, head_ret_data} = head_entry;
 
   // A return not yet taken by csw_fc holds the next head free back
-  assign head_free_req = head_valid && (!ret_valid_r || i_ret_ready);
+  assign head_free_req = (ended_r != '0) && (!ret_valid_r || i_ret_ready);
   assign head_take     = head_free_req && i_rd_gnt;
-  assign head_full     = !head_room;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -572,12 +632,22 @@ module csw_egress
   assign o_ret_cls   = ret_cls_r;
   assign o_ret_data  = ret_data_r;
 
+  // ===========================================================================
+  // TX stream
+  // ===========================================================================
+  // The link-up input gates valid through one gate, because the drop state
+  // only follows it a cycle later.
+  assign o_tx_valid = out_valid_r && keep_r && i_link_up;
+  assign o_tx_data  = out_data_r;
+  assign o_tx_dwen  = out_dwen_r;
+  assign o_tx_sop   = out_sop_r;
+  assign o_tx_eop   = out_eop_r;
+
   // verilator lint_off UNUSEDSIGNAL
-  // Ordering fields are used by the queue, and the link's own length fields
-  // are only checked by assertions
+  // Ordering fields are used by the queue, and the read valid is only
+  // checked by assertions
   logic unused_inputs;
-  assign unused_inputs = ^{i_head_desc, launch_desc, i_rd_link, i_rd_valid, buf_ready_unused,
-                           tlp_valid, head_count};
+  assign unused_inputs = ^{i_head_desc, launch_desc, i_rd_link.next0, i_rd_valid, tlp_valid};
   // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
@@ -588,6 +658,33 @@ module csw_egress
   logic [NUM_CLS-1:0] chk_data_ok;
   logic               in_tlp_r;
   logic [CELL_W-1:0]  heads_q[$];
+  logic [DWC_W-1:0]   chk_dw_last_r;
+  logic [RD_LAT-1:0]  chk_last_r;
+  logic [DWC_W-1:0]   chk_dwc_r [RD_LAT];
+  logic [DWC_W-1:0]   chk_launch_dw_last;
+  logic [DWC_W-1:0]   chk_pend_dw_last_r;
+
+  // Last flag and dword count expected from the descriptor
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      chk_dw_last_r <= pend_valid_r ? chk_pend_dw_last_r : chk_launch_dw_last;
+    end
+    for (int s = RD_LAT - 1; s > 0; s--) begin
+      chk_last_r[s] <= chk_last_r[s-1];
+      chk_dwc_r[s]  <= chk_dwc_r[s-1];
+    end
+    chk_last_r[0] <= (rd_left_r == CELL_CNT_W'(1));
+    chk_dwc_r[0]  <= (rd_left_r == CELL_CNT_W'(1)) ? chk_dw_last_r : FULL_CELL;
+  end
+
+  assign chk_launch_dw_last = (launch_desc.dwords[2:0] == '0) ? FULL_CELL
+                                                              : DWC_W'(launch_desc.dwords[2:0]);
+
+  always_ff @(posedge i_clk) begin
+    if (launch && !load_launch) begin
+      chk_pend_dw_last_r <= chk_launch_dw_last;
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < NUM_CLS; c++) begin
@@ -605,13 +702,17 @@ module csw_egress
   a_deq_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(o_deq));
   a_cons_with_deq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tx_cons_valid == (o_deq != '0));
+    o_tx_cons_valid == ((o_deq != '0) && i_link_up));
   a_launch_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tx_cons_valid |-> chk_hdr_ok[o_tx_cons_cls] && chk_data_ok[o_tx_cons_cls]);
+    (o_deq != '0) |-> chk_hdr_ok[o_tx_cons_cls] && chk_data_ok[o_tx_cons_cls]);
   a_launch_link_up : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tx_cons_valid |-> i_link_up);
+  a_deq_link_seen_up : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_deq != '0) |-> $past(i_link_up));
   a_desc_dwords : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     launch |-> (launch_desc.dwords != '0) && (launch_cells <= CELL_CNT_W'(MAX_CELLS)));
+  a_launch_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    launch |-> tlp_room);
 
   // Chain reader
   a_rd_gnt_req : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -624,12 +725,20 @@ module csw_egress
     addr_cnt_r <= 2'd2);
   a_load_empty_q : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load |-> !addr_push && (addr_cnt_r == 2'(addr_pop)));
-  a_buf_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cap_valid |-> buf_ready_unused);
   a_link_last : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cap_valid |-> (i_rd_link.last == tag_last_r[RD_LAT-1]));
+    cap_valid |-> (i_rd_link.last == chk_last_r[RD_LAT-1]));
   a_link_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cap_valid |-> (i_rd_link.dw_count == tag_dwc_r[RD_LAT-1]));
+    cap_valid |-> (i_rd_link.dw_count == chk_dwc_r[RD_LAT-1]));
+
+  // Skid cells never overflow, and granted cells stay within them
+  a_held_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(slot_count_r) + 32'($countones(tag_valid_r)) <= SKID_CELLS);
+  a_slot_push_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_push |-> (slot_count_r < SKID_CNT_W'(SKID_CELLS)) || slot_pop);
+  a_slot_pop_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_pop |-> from_slot);
+  a_out_no_loss : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cap_valid && !advance |-> slot_push);
 
   // TX stream rules
   a_tx_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -675,7 +784,11 @@ module csw_egress
     end
   end
 
-  // Read operations and head-free slots
+  // Read operations, TLP slots and the credit return
+  a_ended_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ended_r <= tlp_count);
+  a_drop_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(drop_cnt_r) + 32'(ended_r) <= 32'(tlp_count));
   a_ret_after_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ret_valid == $past(head_take || (o_ret_valid && !i_ret_ready)));
   a_ret_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -684,8 +797,6 @@ module csw_egress
     o_rd_req && !head_free_req |-> (o_rd_op == RD_READ) == rd_first_r);
   a_head_free_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_free_req |-> o_rd_req && o_rd_op == RD_FREE);
-  a_head_slot_push : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tlp_pop |-> head_room);
   a_head_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     head_free_req && !i_rd_gnt |=> head_free_req && $stable(head_free_cell));
 `endif

@@ -22,6 +22,7 @@ MAX_CELLS    = 17
 MAX_DWORDS   = 133
 HEAD_LATENCY = 4
 WEIGHTS      = {0: 2, 1: 1, 2: 2}     # launches per turn: posted, non-posted, completion
+TLP_SLOTS    = {8: 4, 4: 3}           # TLPs launched and not yet freed, by beat width
 
 RD_READ, RD_READ_FREE, RD_FREE = 0, 1, 2
 OP_NAMES = {RD_READ: "RD_READ", RD_READ_FREE: "RD_READ_FREE", RD_FREE: "RD_FREE"}
@@ -137,13 +138,21 @@ class EgressEnv:
         self.gnt_rate   = 1.0
         self.free_rate  = None
         self.ready_rate = 1.0
+        self.ret_rate   = 1.0
+        self.paired     = False
+        self.gnt_hold   = 0
+        self.link_down  = set()
+        self.link_prev  = 1
+        self.dropped    = 0
+        self.max_open   = 0
+        self.gaps       = 0
+        self.last_beat  = None
         self.done       = 0
         self.first_valid = None
         self.ops        = {RD_READ: 0, RD_READ_FREE: 0, RD_FREE: 0}
         self.max_freeing = 0
         self.read_log   = {}
         self.to_add     = 0
-        self.eop_holds  = 0
         self.add_cells  = None
 
     async def reset(self):
@@ -230,14 +239,35 @@ class EgressEnv:
             dut.i_rd_link.value  = self.rng.getrandbits(25)
         ready = int(self.rng.random() < self.ready_rate)
         dut.i_tx_ready.value = ready
+        ret_ready = int(self.rng.random() < self.ret_rate)
+        dut.i_ret_ready.value = ret_ready
+        link_up = int(self.cycle not in self.link_down)
+        dut.i_link_up.value = link_up
         await Timer(1, unit="ps")
 
-        # Reader port, granted at random to model bank contention
+        # A link seen down drops every TLP launched so far, the one in
+        # mid-transmission included
+        if not link_up:
+            self.drop_sending()
+
+        # Reader port, granted at random to model bank contention. A paired
+        # slot serves this port on every other cycle at best, with the bank
+        # now and then held for several cycles by writers.
+        paired_slot = True
+        if self.paired:
+            if self.gnt_hold:
+                self.gnt_hold -= 1
+                paired_slot = False
+            elif self.rng.random() < 0.05:
+                self.gnt_hold = self.rng.randint(2, 8)
+                paired_slot = False
+            else:
+                paired_slot = self.cycle % 2 == 0
         if value(dut.o_rd_req):
             rate = self.gnt_rate
             if self.free_rate is not None and value(dut.o_rd_op) == RD_FREE:
                 rate = self.free_rate
-            grant = self.rng.random() < rate
+            grant = paired_slot and self.rng.random() < rate
             dut.i_rd_gnt.value = int(grant)
             if grant:
                 self.on_grant(value(dut.o_rd_cell), value(dut.o_rd_op))
@@ -250,39 +280,63 @@ class EgressEnv:
             cls = deq.bit_length() - 1
             if deq != 1 << cls or not self.lists[cls]:
                 store.fail(f"dequeue {deq:#x} with heads {valid:#x}")
+            if not self.link_prev:
+                store.fail(f"dequeue in cycle {self.cycle}, the cycle after link-up fell")
             tlp = self.lists[cls].popleft()
-            if not value(dut.o_tx_cons_valid) or value(dut.o_tx_cons_cls) != cls \
+            if not link_up:
+                if value(dut.o_tx_cons_valid):
+                    store.fail(f"credits consumed for TLP {tlp.number} while the link is down")
+            elif not value(dut.o_tx_cons_valid) or value(dut.o_tx_cons_cls) != cls \
                     or value(dut.o_tx_cons_data) != tlp.tx_data:
                 store.fail(f"credit consumption wrong for TLP {tlp.number}")
             self.launched.append(tlp)
             self.sending.append(tlp)
+            if not link_up:
+                self.drop_sending()
         elif value(dut.o_tx_cons_valid):
             store.fail("credits consumed without a launch")
+        self.link_prev = link_up
+        self.max_open = max(self.max_open, len(self.launched) + len(self.freeing))
 
-        # TX stream, counting end beats held back for a head-free slot
-        self.eop_holds += value(dut.beat_hold) and value(dut.buf_valid)
+        # TX stream, counting idle cycles inside a run of beats
         if value(dut.o_tx_valid):
+            if not link_up:
+                store.fail(f"tx_valid in cycle {self.cycle} with the link down")
             if self.first_valid is None:
                 self.first_valid = self.cycle
+            if self.last_beat is not None and self.sending:
+                self.gaps += self.cycle - self.last_beat - 1
             if ready:
+                self.last_beat = self.cycle
                 self.on_beat(value(dut.o_tx_data), value(dut.o_tx_dwen),
                              value(dut.o_tx_sop), value(dut.o_tx_eop))
 
-        # Credit return, one cycle after the head free grant
+        # Credit return, after the head free, once each and in order, held
+        # until taken
         if value(dut.o_ret_valid):
-            if not self.returning:
-                store.fail("credit return with no head freed")
-            tlp = self.returning.popleft()
+            if not self.returning or self.returning[0].free_cycle >= self.cycle:
+                store.fail(f"credit return in cycle {self.cycle} with no head freed")
+            tlp = self.returning[0]
             got = dict(ret_src=value(dut.o_ret_src), ret_cls=value(dut.o_ret_cls),
                        ret_data=value(dut.o_ret_data))
             if got != tlp.ret:
                 store.fail(f"TLP {tlp.number} returned {got}, expected {tlp.ret}")
-            if self.cycle != tlp.free_cycle + 1:
-                store.fail(f"TLP {tlp.number} credits in cycle {self.cycle}, "
-                           f"head freed in cycle {tlp.free_cycle}")
-            self.done += 1
-        if self.returning and self.returning[0].free_cycle + 1 < self.cycle:
+            if ret_ready:
+                self.returning.popleft()
+                self.done += 1
+        if self.returning and self.returning[0].free_cycle + 1 < self.cycle \
+                and self.ret_rate == 1.0:
             store.fail(f"TLP {self.returning[0].number} credits not returned")
+
+    def drop_sending(self):
+        while self.sending:
+            tlp = self.sending.popleft()
+            self.launched.popleft()
+            tlp.eop_cycle = self.cycle
+            self.freeing.append(tlp)
+            self.dropped += 1
+        self.beat_index = 0
+        self.last_beat = None
 
     def on_grant(self, cell: int, op: int):
         store = self.store
@@ -337,6 +391,8 @@ class EgressEnv:
             self.freeing.append(tlp)
             self.max_freeing = max(self.max_freeing, len(self.freeing))
             self.beat_index = 0
+            if not self.sending:
+                self.last_beat = None
 
     async def run(self, limit: int):
         start = self.cycle
@@ -410,7 +466,7 @@ async def test_contention_backpressure(dut):
 
 @cocotb.test()
 async def test_head_free_starved(dut):
-    """Short TLPs with head-free grants rare: the slots fill, launches and end beats stop."""
+    """Short TLPs with head-free grants rare: the TLP slots fill and launches stop."""
     env = EgressEnv(dut, cocotb.RANDOM_SEED + 3)
     await env.reset()
     env.gnt_rate  = 0.9
@@ -420,9 +476,86 @@ async def test_head_free_starved(dut):
     await env.run(40000)
     env.check_end()
     assert env.done == 80
-    assert env.max_freeing >= 2, "the head-free slots never filled"
-    assert env.eop_holds > 0, "no end beat waited for a head-free slot"
-    dut._log.info("cycles %d, end beats held %d cycles", env.cycle, env.eop_holds)
+    slots = TLP_SLOTS[env.beat_dw]
+    assert env.max_freeing >= 2, "ended TLPs never waited for their head free"
+    assert env.max_open == slots, f"{env.max_open} TLPs open at most, {slots} slots"
+    dut._log.info("cycles %d, ended TLPs waiting at most %d", env.cycle, env.max_freeing)
+
+
+@cocotb.test()
+async def test_return_backpressure(dut):
+    """The credit return is taken one cycle in three: returns stay in order, once each."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 5)
+    await env.reset()
+    env.gnt_rate   = 0.8
+    env.ready_rate = 0.8
+    env.ret_rate   = 0.3
+    env.to_add     = 120
+    env.add_cells  = lambda: env.rng.choice([1, 1, 2, 3, env.rng.randint(1, MAX_CELLS)])
+    await env.run(40000)
+    env.check_end()
+    assert env.done == 120
+    assert env.max_open == TLP_SLOTS[env.beat_dw], "waiting returns never held launches back"
+    dut._log.info("cycles %d, operations %s", env.cycle, env.ops)
+
+
+@cocotb.test()
+async def test_paired_grants(dut):
+    """Read grants on every other cycle at best, withheld for up to 8 cycles now and then."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 6)
+    await env.reset()
+    env.paired     = True
+    env.ready_rate = 0.9
+    env.ret_rate   = 0.7
+    env.to_add     = 150
+    await env.run(60000)
+    env.check_end()
+    assert env.done == 150
+    dut._log.info("cycles %d, operations %s", env.cycle, env.ops)
+
+
+@cocotb.test()
+async def test_full_rate(dut):
+    """Grants and TX ready always there: beats leave back to back, one idle cycle per head free at most."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 7)
+    await env.reset()
+    count = 40
+    for _ in range(count):
+        env.add_tlp(cls=0, cells=env.rng.randint(2, MAX_CELLS))
+    await env.run(20000)
+    env.check_end()
+    assert env.done == count
+    assert env.gaps <= count, f"{env.gaps} idle cycles inside a run of {count} TLPs"
+    dut._log.info("cycles %d, idle cycles between beats %d", env.cycle, env.gaps)
+
+
+@cocotb.test()
+async def test_link_down_mid_tlp(dut):
+    """Link-up falls in mid-TLP: TLPs launched so far are dropped whole, freed and returned."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 8)
+    await env.reset()
+    env.gnt_rate   = 0.8
+    env.ready_rate = 0.8
+    env.ret_rate   = 0.7
+    env.to_add     = 120
+    for _ in range(12):
+        start = env.cycle + env.rng.randint(20, 120)
+        env.link_down.update(range(start, start + env.rng.choice([1, 1, 2, 5, 30])))
+        while env.cycle < start + 2:
+            await env.step()
+        # A link-down of one cycle while a TLP is being sent
+        while not (env.sending and env.beat_index > 0) and env.cycle < start + 200:
+            await env.step()
+        start = env.cycle
+        env.link_down.add(start + 1)
+        await env.step()
+        await env.step()
+    env.link_down = {c for c in env.link_down if c <= env.cycle}
+    await env.run(40000)
+    env.check_end()
+    assert env.done == 120
+    assert env.dropped > 0, "no TLP was cut by link-down"
+    dut._log.info("cycles %d, TLPs dropped %d", env.cycle, env.dropped)
 
 
 @cocotb.test()
