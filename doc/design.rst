@@ -263,21 +263,96 @@ reflected in ``o_tx_*_avail`` in cycle t+1.
 6. Egress
 =========
 
-The egress chooses among its three list heads by weighted round robin
-(posted 2, non-posted 1, completion 2 launches per round), skipping a class
-whose head is not valid, not eligible, or lacks partner credits. At launch it
-dequeues the head, reports the credits consumed and starts reading the chain:
-one cell per cycle into a prefetch buffer, converted from 256 to 128 bits on
-ports 1 to 4. Dword enables come from the descriptor's dword count. The next
-TLP's first two cells come from its descriptor, so TLPs follow each other
-without a gap.
+6.1 Launch
+----------
 
-The head cell is freed through the store once the last beat has been
-accepted, and the descriptor's credits are returned (``o_ret_*``) in the cycle
-after that free is granted (section 2). The prefetch buffer holds 4 cells on
-port 0 and 3 cells on ports 1 to 4, and up to four launched TLPs are tracked.
-Budget: a head valid in cycle h gives ``o_tx_valid`` in cycle h+4 at the
-latest on an idle port.
+Each egress chooses among its three list heads by weighted round robin
+(posted 2, non-posted 1, completion 2 launches per turn), skipping a class
+whose head is not valid, not eligible, or lacks partner credits. A launch
+dequeues the head, reports the credits consumed (``o_tx_cons_*``) and hands
+the TLP to the chain reader. Apart from the heads and the partner credits, the
+decision uses only flops of the egress (link-up, the pending slot and the TLP
+slot count), so neither a port input nor the read grant reaches ``o_deq``.
+
+6.2 Chain reading
+-----------------
+
+The reader requests one cell per cycle, the head cell with ``RD_READ`` and
+every other cell with ``RD_READ_FREE``. The first two cells come from the
+descriptor, and cell k+2 comes from the link of cell k, which is requested
+straight from ``i_rd_link`` when it arrives. A TLP launched while the reader
+is busy waits in a pending slot and is loaded in the cycle in which the last
+read of the TLP ahead is granted, so consecutive TLPs are read without a gap.
+The last flag and dword count of each cell come from its link entry and give
+the end marker and the dword enables.
+
+6.3 Skid cells and output register
+----------------------------------
+
+``o_tx_data``, ``o_tx_dwen``, ``o_tx_sop`` and ``o_tx_eop`` are driven by an
+output register of one beat. A returning cell goes straight into it when no
+earlier cell waits and the register moves, and waits in a skid cell
+otherwise. Ports 1 to 4 send the lower half of a cell first, and a last cell
+of at most four dwords goes out in one beat. The output register moves when
+it is empty, when ``i_tx_ready`` is high, or while a cut TLP is drained, and
+``i_tx_ready`` reaches nothing else.
+
+Reads are paced from flops only. A cell counts from the cycle after its grant
+until its last beat has entered the output register, and a read is requested
+only while fewer cells count than there are skid cells. If the output
+register stalls, every counted cell lands in a skid cell, so the skid cells
+never overflow. A cell counts for ``RD_LAT`` cycles on port 0 and one cycle
+more on ports 1 to 4, for its upper half. When the next read of a TLP sent
+at the full stream rate is due, two cells count on port 0 and one on ports 1
+to 4, which sets the sizes in the following table.
+
+================================ ============== ==============
+Item                             Port 0         Ports 1 to 4
+================================ ============== ==============
+Cells per cycle at stream rate   1              1/2
+Cycles a cell counts             2              3
+Skid cells of 256 bits           3              2
+Output register                  256 bits       128 bits
+TLP slots                        4              3
+================================ ============== ==============
+
+A head free takes the request port for one cycle, so a TLP sent at the full
+stream rate may be followed by one idle cycle. That is within the link rates
+(126 Gb/s of 153.6 Gb/s on port 0, 63 Gb/s of 76.8 Gb/s on ports 1 to 4).
+
+6.4 Head free and credit return
+-------------------------------
+
+Each launched TLP holds a TLP slot (head cell and the credits to return) until
+its head cell is freed. Slots are freed in launch order, so the oldest slot
+always names the next head to free. When the end beat has left the output
+register, the head cell is freed with ``RD_FREE`` from the next cycle on,
+ahead of the reader's requests. The descriptor's credits are presented on
+``o_ret_*`` from the cycle after that free is granted and are held until
+``i_ret_ready`` is high. The next head free waits while a return is not
+taken, and no TLP is launched while every TLP slot is held. A slot is held for
+about 7 cycles by a one-cell or two-cell TLP. Four slots keep two-cell TLPs
+back to back on port 0, and three let ports 1 to 4 send one-cell TLPs at the
+link rate.
+
+6.5 Link-down
+-------------
+
+``i_link_up`` is registered before the launch decision, and ``o_tx_valid`` is
+the output register's valid gated by ``i_link_up``. Every TLP launched up to
+and including the cycle in which ``i_link_up`` falls is dropped whole: its
+remaining beats are drained with ``o_tx_valid`` low, and its cells are freed
+and its credits returned as for a TLP that was sent. The consumption of a TLP
+launched in the cycle in which the link falls is not reported, because
+``csw_fc`` clears the partner credits at the end of that cycle. The first
+launch after ``i_link_up`` rises is in the following cycle at the earliest.
+
+6.6 Latency
+-----------
+
+On an idle port a head valid in cycle h is launched in cycle h, its head cell
+is requested in cycle h+1, its data returns in cycle h+3 and ``o_tx_valid``
+is high in cycle h+4.
 
 7. Configuration Space
 ======================
