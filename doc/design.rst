@@ -329,8 +329,11 @@ always names the next head to free. When the end beat has left the output
 register, the head cell is freed with ``RD_FREE`` from the next cycle on,
 ahead of the reader's requests. The descriptor's credits are presented on
 ``o_ret_*`` from the cycle after that free is granted and are held until
-``i_ret_ready`` is high. The next head free waits while a return is not
-taken, and no TLP is launched while every TLP slot is held. A slot is held for
+``i_ret_ready`` is high. The next head free waits while ``o_ret_valid`` is
+high, even in the cycle in which the return is taken, so ``i_ret_ready``
+reaches only flops. Because a head free and a read share the request port, a
+one-cell TLP needs two request cycles anyway, and the wait costs no
+throughput. No TLP is launched while every TLP slot is held. A slot is held for
 about 7 cycles by a one-cell or two-cell TLP. Four slots keep two-cell TLPs
 back to back on port 0, and three let ports 1 to 4 send one-cell TLPs at the
 link rate.

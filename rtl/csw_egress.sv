@@ -607,8 +607,10 @@ module csw_egress
     end
   end
 
-  // A return not yet taken by csw_fc holds the next head free back
-  assign head_free_req = (ended_r != '0) && (!ret_valid_r || i_ret_ready);
+  // A return still presented holds the next head free back. Only the flop is
+  // looked at, so the return ready never reaches the read request, and one
+  // read fits between two head frees in any case.
+  assign head_free_req = (ended_r != '0) && !ret_valid_r;
   assign head_take     = head_free_req && i_rd_gnt;
 
   always_ff @(posedge i_clk) begin
