@@ -316,6 +316,10 @@ Output register                  256 bits       128 bits
 TLP slots                        4              3
 ================================ ============== ==============
 
+One skid cell fewer would pace port 0 at two cells in three cycles and ports
+1 to 4 at one cell in three, both below the link rates (0.82 and 0.41 cells
+per cycle).
+
 A head free takes the request port for one cycle, so a TLP sent at the full
 stream rate may be followed by one idle cycle. That is within the link rates
 (126 Gb/s of 153.6 Gb/s on port 0, 63 Gb/s of 76.8 Gb/s on ports 1 to 4).
