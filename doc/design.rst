@@ -336,7 +336,7 @@ ahead of the reader's requests. The descriptor's credits are presented on
 ``i_ret_ready`` is high. The next head free waits while ``o_ret_valid`` is
 high, even in the cycle in which the return is taken, so ``i_ret_ready``
 reaches only flops. Because a head free and a read share the request port, a
-one-cell TLP needs two request cycles anyway, and the wait costs no
+one-cell TLP needs two request cycles anyway, and the wait costs little
 throughput. No TLP is launched while every TLP slot is held. A slot is held for
 about 7 cycles by a one-cell or two-cell TLP. Four slots keep two-cell TLPs
 back to back on port 0, and three let ports 1 to 4 send one-cell TLPs at the
