@@ -23,10 +23,12 @@ module csw_fc
   input  logic [PORTS-1:0]                            i_ing_ret_valid,
   input  logic [PORTS-1:0][1:0]                       i_ing_ret_cls,
   input  logic [PORTS-1:0][LEN_DCRED_W-1:0]           i_ing_ret_data,
+  output logic [PORTS-1:0]                            o_ing_ret_ready,
   input  logic [PORTS-1:0]                            i_egr_ret_valid,
   input  logic [PORTS-1:0][SRC_W-1:0]                 i_egr_ret_src,
   input  logic [PORTS-1:0][1:0]                       i_egr_ret_cls,
   input  logic [PORTS-1:0][TLP_DCRED_W-1:0]           i_egr_ret_data,
+  output logic [PORTS-1:0]                            o_egr_ret_ready,
 
   // Partner InitFC and UpdateFC
   input  logic [PORTS-1:0]                            i_pfc_valid,
@@ -46,25 +48,29 @@ module csw_fc
 );
 
   // ===========================================================================
-  // Initial advertisement
+  // Constants
   // ===========================================================================
-  localparam int GROW_N     = 2 * PORTS;
-  localparam int RET_N      = PORTS + 1;                      // ingress drop and every egress
-  localparam int RET_HDR_W  = $clog2(RET_N + 1);
-  localparam int RET_DATA_W = LEN_DCRED_W + $clog2(RET_N);
-  localparam int REFRESH    = 18000;
-  localparam int REFRESH_W  = $clog2(REFRESH);
-  localparam int HUNGRY_DATA = 32;                            // one largest TLP
+  localparam int LIM_N     = PORTS * NUM_CLS;                  // flat index 3p + c
+  localparam int LIM_W     = $clog2(LIM_N);
+  localparam int GROW_N    = 2 * (PORTS - 1);
+  localparam int GROW_W    = $clog2(GROW_N);
+  localparam int STEP_W    = 4;
+  localparam int REQ_N     = 2 * PORTS + 1;                    // ingress, egress, growth
+  localparam int REQ_GROW  = 2 * PORTS;
+  localparam int INC_HDR_W = STEP_W;
+  localparam int INC_W     = LEN_DCRED_W;
+  localparam int REFRESH   = 18000;
+  localparam int REFRESH_W = $clog2(REFRESH);
 
-  typedef logic [PORTS-1:0][NUM_CLS-1:0][HCRED_W-1:0] hdr_table_t;
-  typedef logic [PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0] data_table_t;
+  typedef logic [LIM_N-1:0][HCRED_W-1:0] hdr_table_t;
+  typedef logic [LIM_N-1:0][DCRED_W-1:0] data_table_t;
 
   function automatic hdr_table_t init_hdr_table();
     hdr_table_t table_v;
     for (int p = 0; p < PORTS; p++) begin
-      table_v[p][CLS_P]   = (p == 0) ? HCRED_W'(29) : HCRED_W'(1);
-      table_v[p][CLS_NP]  = HCRED_W'(4);
-      table_v[p][CLS_CPL] = (p == 0) ? HCRED_W'(17) : HCRED_W'(1);
+      table_v[3*p + int'(CLS_P)]   = (p == 0) ? HCRED_W'(29) : HCRED_W'(1);
+      table_v[3*p + int'(CLS_NP)]  = HCRED_W'(4);
+      table_v[3*p + int'(CLS_CPL)] = (p == 0) ? HCRED_W'(17) : HCRED_W'(1);
     end
     return table_v;
   endfunction
@@ -72,9 +78,9 @@ module csw_fc
   function automatic data_table_t init_data_table();
     data_table_t table_v;
     for (int p = 0; p < PORTS; p++) begin
-      table_v[p][CLS_P]   = (p == 0) ? DCRED_W'(464) : DCRED_W'(32);
-      table_v[p][CLS_NP]  = DCRED_W'(2);
-      table_v[p][CLS_CPL] = (p == 0) ? DCRED_W'(544) : DCRED_W'(32);
+      table_v[3*p + int'(CLS_P)]   = (p == 0) ? DCRED_W'(464) : DCRED_W'(32);
+      table_v[3*p + int'(CLS_NP)]  = DCRED_W'(2);
+      table_v[3*p + int'(CLS_CPL)] = (p == 0) ? DCRED_W'(544) : DCRED_W'(32);
     end
     return table_v;
   endfunction
@@ -82,116 +88,168 @@ module csw_fc
   localparam hdr_table_t  INIT_HDR  = init_hdr_table();
   localparam data_table_t INIT_DATA = init_data_table();
 
-  // Growable classes, index 2p posted and 2p+1 completion
-  function automatic int grow_cls(input int g);
-    return (g == 0) ? int'(CLS_P) : int'(CLS_CPL);
+  // Growable class k is posted (even k) or completion (odd k) of port 1 + k/2
+  function automatic int grow_index(input int k);
+    return 3 * (1 + k / 2) + ((k % 2 == 0) ? int'(CLS_P) : int'(CLS_CPL));
   endfunction
 
-  function automatic logic [GROW_N-1:0][HCRED_W-1:0] grow_init_hdr();
-    logic [GROW_N-1:0][HCRED_W-1:0] table_v;
+  function automatic logic [GROW_N-1:0][LIM_W-1:0] grow_index_table();
+    logic [GROW_N-1:0][LIM_W-1:0] table_v;
     for (int k = 0; k < GROW_N; k++) begin
-      table_v[k] = INIT_HDR[k/2][grow_cls(k%2)];
+      table_v[k] = LIM_W'(grow_index(k));
     end
     return table_v;
   endfunction
 
-  function automatic logic [GROW_N-1:0][DCRED_W-1:0] grow_init_data();
-    logic [GROW_N-1:0][DCRED_W-1:0] table_v;
-    for (int k = 0; k < GROW_N; k++) begin
-      table_v[k] = INIT_DATA[k/2][grow_cls(k%2)];
-    end
-    return table_v;
-  endfunction
+  localparam logic [GROW_N-1:0][LIM_W-1:0] GROW_INDEX = grow_index_table();
 
   // ===========================================================================
-  // Credit returns summed per port and class
+  // Return arbitration
   // ===========================================================================
-  logic [PORTS-1:0][NUM_CLS-1:0][RET_HDR_W-1:0]  ret_hdr_r;
-  logic [PORTS-1:0][NUM_CLS-1:0][RET_DATA_W-1:0] ret_data_r;
+  // Each returner holds its return until ready, so its own output register is
+  // the pending entry. One return (or one growth) is chosen per cycle, and the
+  // winner is told ready in the next cycle, when the shared adder takes it.
+  // The fields are captured at the choice and are unchanged at the transfer.
+  logic [REQ_N-1:0]   req_valid;
+  logic [REQ_N-1:0]   req_keep;
+  logic [REQ_N-1:0]   take_r;
+  logic [REQ_N-1:0]   gnt;
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_ret
-    for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
-      logic [RET_HDR_W-1:0]  hdr_sum;
-      logic [RET_DATA_W-1:0] data_sum;
+  logic               grow_valid;
+  logic [GROW_W-1:0]  grow_class;
+  logic [STEP_W-1:0]  grow_steps;
 
-      always_comb begin
-        hdr_sum  = '0;
-        data_sum = '0;
-        if (i_ing_ret_valid[p] && (i_ing_ret_cls[p] == 2'(c))) begin
-          hdr_sum  = RET_HDR_W'(1);
-          data_sum = RET_DATA_W'(i_ing_ret_data[p]);
-        end
-        for (int e = 0; e < PORTS; e++) begin
-          if (i_egr_ret_valid[e] && (i_egr_ret_src[e] == SRC_W'(p))
-              && (i_egr_ret_cls[e] == 2'(c))) begin
-            hdr_sum  = hdr_sum + RET_HDR_W'(1);
-            data_sum = data_sum + RET_DATA_W'(i_egr_ret_data[e]);
-          end
-        end
-      end
+  logic [PORTS-1:0][LIM_W-1:0] egr_index;
+  logic [(1<<SRC_W)-1:0]       link_by_src;
 
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          ret_hdr_r[p][c]  <= '0;
-          ret_data_r[p][c] <= '0;
-        end else begin
-          ret_hdr_r[p][c]  <= hdr_sum;
-          ret_data_r[p][c] <= data_sum;
-        end
-      end
+  assign link_by_src = (1 << SRC_W)'(i_link_up);
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_req
+    // A return to the local writer is taken and dropped
+    assign egr_index[p]         = LIM_W'(3 * int'(i_egr_ret_src[p]) + int'(i_egr_ret_cls[p]));
+    assign req_valid[p]         = i_ing_ret_valid[p];
+    assign req_valid[PORTS + p] = i_egr_ret_valid[p];
+    assign req_keep[p]          = i_link_up[p];
+    assign req_keep[PORTS + p]  = (i_egr_ret_src[p] < SRC_W'(PORTS))
+                               && link_by_src[i_egr_ret_src[p]];
+  end
+
+  assign req_valid[REQ_GROW] = grow_valid;
+  assign req_keep[REQ_GROW]  = 1'b1;
+
+  // Round robin from a thermometer pointer: requests at or above it first
+  logic [REQ_N-1:0] prio_r;
+  logic [REQ_N-1:0] req_open;
+  logic [REQ_N-1:0] req_high;
+  logic [REQ_N-1:0] req_pick;
+
+  assign req_open = req_valid & ~take_r;
+  assign req_high = req_open & prio_r;
+  assign req_pick = (req_high != '0) ? req_high : req_open;
+  assign gnt      = req_pick & ~(req_pick - 1'b1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prio_r <= '1;
+    end else if (gnt != '0) begin
+      prio_r <= ~((gnt << 1) - 1'b1);
     end
   end
 
-  // ===========================================================================
-  // Window growth
-  // ===========================================================================
-  logic [GROW_N-1:0]               hungry_r;
-  logic [GROW_N-1:0]               grow;
-  logic [GROW_N-1:0][HCRED_W-1:0]  grow_win_hdr;
-  logic [GROW_N-1:0][DCRED_W-1:0]  grow_win_data;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r <= '0;
+    end else begin
+      take_r <= gnt;
+    end
+  end
 
-  csw_fc_pool #(
-    .PORTS     (PORTS),
-    .INIT_HDR  (grow_init_hdr()),
-    .INIT_DATA (grow_init_data())
-  ) u_pool (
-    .i_clk      (i_clk),
-    .i_rst_n    (i_rst_n),
-    .i_link_up  (i_link_up),
-    .i_hungry   (hungry_r),
-    .o_grow     (grow),
-    .o_win_hdr  (grow_win_hdr),
-    .o_win_data (grow_win_data)
-  );
+  assign o_ing_ret_ready = take_r[PORTS-1:0];
+  assign o_egr_ret_ready = take_r[2*PORTS-1:PORTS];
+
+  // ===========================================================================
+  // Chosen return
+  // ===========================================================================
+  logic [LIM_W-1:0]     pick_index;
+  logic [INC_HDR_W-1:0] pick_hdr;
+  logic [INC_W-1:0]     pick_data;
+
+  always_comb begin
+    pick_index = '0;
+    pick_hdr   = '0;
+    pick_data  = '0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (gnt[p]) begin
+        pick_index = pick_index | LIM_W'(3 * p + int'(i_ing_ret_cls[p]));
+        pick_hdr   = pick_hdr | INC_HDR_W'(1);
+        pick_data  = pick_data | INC_W'(i_ing_ret_data[p]);
+      end
+      if (gnt[PORTS + p]) begin
+        pick_index = pick_index | egr_index[p];
+        pick_hdr   = pick_hdr | INC_HDR_W'(1);
+        pick_data  = pick_data | INC_W'(i_egr_ret_data[p]);
+      end
+    end
+    if (gnt[REQ_GROW]) begin
+      pick_index = pick_index | GROW_INDEX[grow_class];
+      pick_hdr   = pick_hdr | INC_HDR_W'(grow_steps);
+      pick_data  = pick_data | (INC_W'(grow_steps) << 5);
+    end
+  end
+
+  logic                 stage_valid_r;
+  logic                 stage_grow_r;
+  logic [LIM_W-1:0]     stage_index_r;
+  logic [INC_HDR_W-1:0] stage_hdr_r;
+  logic [INC_W-1:0]     stage_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
+      stage_grow_r  <= 1'b0;
+    end else begin
+      stage_valid_r <= |(gnt & req_keep);
+      stage_grow_r  <= gnt[REQ_GROW];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    stage_index_r <= pick_index;
+    stage_hdr_r   <= pick_hdr;
+    stage_data_r  <= pick_data;
+  end
 
   // ===========================================================================
   // Advertised limits
   // ===========================================================================
-  logic [PORTS-1:0][NUM_CLS-1:0][HCRED_W-1:0] cl_hdr_r;
-  logic [PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0] cl_data_r;
-  logic [PORTS-1:0][NUM_CLS-1:0]              cls_grow;
-  logic [PORTS-1:0][NUM_CLS-1:0]              bump;
+  // One adder serves every port and class. A return counts only if the link
+  // of its port was up when it was chosen and is up when it is added.
+  logic [LIM_N-1:0][HCRED_W-1:0] cl_hdr_r;
+  logic [LIM_N-1:0][DCRED_W-1:0] cl_data_r;
+  logic [LIM_N-1:0]              link_of;
+  logic                          stage_live;
+  logic [HCRED_W-1:0]            sum_hdr;
+  logic [DCRED_W-1:0]            sum_data;
+  logic [LIM_N-1:0]              bump;
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_cl
-    for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
-      if (c == int'(CLS_NP)) begin : g_fixed
-        assign cls_grow[p][c] = 1'b0;
-      end else begin : g_grown
-        assign cls_grow[p][c] = grow[2*p + ((c == int'(CLS_CPL)) ? 1 : 0)];
-      end
+  for (genvar i = 0; i < LIM_N; i++) begin : g_link_of
+    assign link_of[i] = i_link_up[i / NUM_CLS];
+  end
 
-      assign bump[p][c] = i_link_up[p] && ((ret_hdr_r[p][c] != '0) || cls_grow[p][c]);
+  assign stage_live = stage_valid_r && link_of[stage_index_r];
+  assign sum_hdr    = cl_hdr_r[stage_index_r] + HCRED_W'(stage_hdr_r);
+  assign sum_data   = cl_data_r[stage_index_r] + DCRED_W'(stage_data_r);
 
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n || !i_link_up[p]) begin
-          cl_hdr_r[p][c]  <= INIT_HDR[p][c];
-          cl_data_r[p][c] <= INIT_DATA[p][c];
-        end else begin
-          cl_hdr_r[p][c]  <= cl_hdr_r[p][c] + HCRED_W'(ret_hdr_r[p][c])
-                           + HCRED_W'(cls_grow[p][c]);
-          cl_data_r[p][c] <= cl_data_r[p][c] + DCRED_W'(ret_data_r[p][c])
-                           + (cls_grow[p][c] ? DCRED_W'(32) : '0);
-        end
+  for (genvar i = 0; i < LIM_N; i++) begin : g_cl
+    assign bump[i] = stage_live && (stage_index_r == LIM_W'(i));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !link_of[i]) begin
+        cl_hdr_r[i]  <= INIT_HDR[i];
+        cl_data_r[i] <= INIT_DATA[i];
+      end else if (bump[i]) begin
+        cl_hdr_r[i]  <= sum_hdr;
+        cl_data_r[i] <= sum_data;
       end
     end
   end
@@ -200,33 +258,55 @@ module csw_fc
   assign o_cl_data = cl_data_r;
 
   // ===========================================================================
-  // Partner short of credits
+  // Window growth
   // ===========================================================================
-  for (genvar k = 0; k < GROW_N; k++) begin : g_hungry
-    localparam int P = k / 2;
-    localparam int C = grow_cls(k % 2);
+  logic [GROW_N-1:0]              grow_link_up;
+  logic [GROW_N-1:0][HCRED_W-1:0] grow_cl_hdr;
+  logic [GROW_N-1:0]              grow_ack;
+  logic [GROW_N-1:0][HCRED_W-1:0] grow_cr_hdr;
+  logic [GROW_N-1:0]              grow_done;
+  logic [GROW_N-1:0][STEP_W-1:0]  grow_win_steps;
+  logic [LIM_N-1:0]               upd_ack_flat;
+  logic [LIM_N-1:0][HCRED_W-1:0]  cr_hdr_flat;
 
-    logic [HCRED_W-1:0] hdr_left;
-    logic [DCRED_W-1:0] data_left;
+  assign upd_ack_flat = i_upd_ack;
+  assign cr_hdr_flat  = i_cr_hdr;
 
-    assign hdr_left  = cl_hdr_r[P][C] - i_cr_hdr[P][C];
-    assign data_left = cl_data_r[P][C] - i_cr_data[P][C];
+  for (genvar k = 0; k < GROW_N; k++) begin : g_grow
+    localparam int I = grow_index(k);
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        hungry_r[k] <= 1'b0;
-      end else begin
-        hungry_r[k] <= i_link_up[P]
-                    && ((hdr_left == '0) || (data_left < DCRED_W'(HUNGRY_DATA)));
-      end
-    end
+    assign grow_link_up[k] = link_of[I];
+    assign grow_cl_hdr[k]  = cl_hdr_r[I];
+    assign grow_ack[k]     = upd_ack_flat[I];
+    assign grow_cr_hdr[k]  = cr_hdr_flat[I];
+    assign grow_done[k]    = bump[I] && stage_grow_r;
   end
+
+  csw_fc_pool #(
+    .PORTS     (PORTS),
+    .INIT_HDR  (INIT_HDR[3]),
+    .INIT_DATA (INIT_DATA[3])
+  ) u_pool (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_link_up    (grow_link_up),
+    .i_cl_hdr     (grow_cl_hdr),
+    .i_upd_ack    (grow_ack),
+    .i_cr_hdr     (grow_cr_hdr),
+    .o_grow_valid (grow_valid),
+    .o_grow_class (grow_class),
+    .o_grow_steps (grow_steps),
+    .i_grow_take  (take_r[REQ_GROW]),
+    .i_grow_done  (grow_done),
+    .o_steps      (grow_win_steps)
+  );
 
   // ===========================================================================
   // UpdateFC scheduling
   // ===========================================================================
   logic [REFRESH_W-1:0] refresh_r;
   logic                 tick;
+  logic [LIM_N-1:0]     upd_req;
 
   assign tick = (refresh_r == REFRESH_W'(REFRESH - 1));
 
@@ -238,19 +318,19 @@ module csw_fc
     end
   end
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_upd
-    for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
-      csw_fc_update u_update (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_link_up (i_link_up[p]),
-        .i_tick    (tick),
-        .i_bump    (bump[p][c]),
-        .o_req     (o_upd_req[p][c]),
-        .i_ack     (i_upd_ack[p][c])
-      );
-    end
+  for (genvar i = 0; i < LIM_N; i++) begin : g_upd
+    csw_fc_update u_update (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_link_up (link_of[i]),
+      .i_tick    (tick),
+      .i_bump    (bump[i]),
+      .o_req     (upd_req[i]),
+      .i_ack     (upd_ack_flat[i])
+    );
   end
+
+  assign o_upd_req = upd_req;
 
   // ===========================================================================
   // Partner credits
@@ -279,7 +359,32 @@ module csw_fc
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  logic [PORTS-1:0] link_up_d;
+  logic [PORTS-1:0]              link_up_d;
+  logic [LIM_N-1:0][DCRED_W-1:0] cr_data_flat;
+  logic [REQ_N-1:0]              req_fire;
+  logic [REQ_N-1:0][SRC_W-1:0]   req_port;
+  logic [REQ_N-1:0][LIM_W-1:0]   req_index;
+  logic [REQ_N-1:0][INC_W-1:0]   req_data;
+  logic [LIM_N-1:0][31:0]        offered_hdr;
+  logic [LIM_N-1:0][31:0]        offered_data;
+  logic [LIM_N-1:0][31:0]        added_hdr;
+  logic [LIM_N-1:0][31:0]        added_data;
+  logic [REQ_N-1:0][4:0]         wait_r;
+
+  assign cr_data_flat = i_cr_data;
+  assign req_fire     = {1'b0, o_egr_ret_ready & i_egr_ret_valid, o_ing_ret_ready & i_ing_ret_valid};
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_req_fields
+    assign req_port[p]          = SRC_W'(p);
+    assign req_index[p]         = LIM_W'(3 * p + int'(i_ing_ret_cls[p]));
+    assign req_data[p]          = INC_W'(i_ing_ret_data[p]);
+    assign req_port[PORTS + p]  = i_egr_ret_src[p];
+    assign req_index[PORTS + p] = egr_index[p];
+    assign req_data[PORTS + p]  = INC_W'(i_egr_ret_data[p]);
+  end
+  assign req_port[REQ_GROW]  = SRC_LOCAL;
+  assign req_index[REQ_GROW] = '0;
+  assign req_data[REQ_GROW]  = '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,30 +394,82 @@ module csw_fc
     end
   end
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_chk
-    for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
-      logic [HCRED_W-1:0] win_hdr;
-      logic [DCRED_W-1:0] win_data;
-
-      if (c == int'(CLS_NP)) begin : g_fixed
-        assign win_hdr  = INIT_HDR[p][c];
-        assign win_data = INIT_DATA[p][c];
-      end else begin : g_grown
-        assign win_hdr  = grow_win_hdr[2*p + ((c == int'(CLS_CPL)) ? 1 : 0)];
-        assign win_data = grow_win_data[2*p + ((c == int'(CLS_CPL)) ? 1 : 0)];
+  // Credits accepted at the handshake, against credits added to the limits.
+  // A return is due to a limit when its port's link is up in the cycle before
+  // the transfer and in the transfer cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offered_hdr  <= '0;
+      offered_data <= '0;
+      added_hdr    <= '0;
+      added_data   <= '0;
+    end else begin
+      for (int r = 0; r < REQ_N; r++) begin
+        if (req_fire[r] && (req_port[r] < SRC_W'(PORTS))
+            && link_up_d[req_port[r]] && i_link_up[req_port[r]]) begin
+          offered_hdr[req_index[r]]  <= offered_hdr[req_index[r]] + 32'd1;
+          offered_data[req_index[r]] <= offered_data[req_index[r]] + 32'(req_data[r]);
+        end
       end
-
-      // Partner never holds more than the window
-      a_hdr_within_window : assert property (@(posedge i_clk)
-        disable iff (!i_rst_n || !i_link_up[p] || !link_up_d[p])
-        (cl_hdr_r[p][c] - i_cr_hdr[p][c]) <= win_hdr);
-      a_data_within_window : assert property (@(posedge i_clk)
-        disable iff (!i_rst_n || !i_link_up[p] || !link_up_d[p])
-        (cl_data_r[p][c] - i_cr_data[p][c]) <= win_data);
-      a_init_while_down : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !i_link_up[p] |=> (o_cl_hdr[p][c] == INIT_HDR[p][c])
-                         && (o_cl_data[p][c] == INIT_DATA[p][c]));
+      if (stage_live && !stage_grow_r) begin
+        added_hdr[stage_index_r]  <= added_hdr[stage_index_r] + 32'(stage_hdr_r);
+        added_data[stage_index_r] <= added_data[stage_index_r] + 32'(stage_data_r);
+      end
     end
+  end
+
+  for (genvar i = 0; i < LIM_N; i++) begin : g_once
+    a_return_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (offered_hdr[i] == added_hdr[i]) && (offered_data[i] == added_data[i]));
+  end
+
+  // Every pending return is taken within one round of the arbiter, and the
+  // transfer carries the fields captured at the choice
+  for (genvar r = 0; r < REQ_N; r++) begin : g_wait
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !req_valid[r] || take_r[r]) begin
+        wait_r[r] <= '0;
+      end else begin
+        wait_r[r] <= wait_r[r] + 1'b1;
+      end
+    end
+
+    a_ready_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_r[r] |-> req_valid[r]);
+    a_return_served : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wait_r[r] <= 5'(REQ_N));
+    if (r < REQ_GROW) begin : g_match
+      a_stage_matches : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        take_r[r] |-> (req_data[r] == stage_data_r)
+                      && ((req_port[r] >= SRC_W'(PORTS)) || (req_index[r] == stage_index_r)));
+    end
+  end
+
+  for (genvar i = 0; i < LIM_N; i++) begin : g_chk
+    localparam int P = i / NUM_CLS;
+    localparam int C = i % NUM_CLS;
+
+    logic [HCRED_W-1:0] win_hdr;
+    logic [DCRED_W-1:0] win_data;
+
+    if ((P == 0) || (C == int'(CLS_NP))) begin : g_fixed
+      assign win_hdr  = INIT_HDR[i];
+      assign win_data = INIT_DATA[i];
+    end else begin : g_grown
+      localparam int K = 2 * (P - 1) + ((C == int'(CLS_CPL)) ? 1 : 0);
+      assign win_hdr  = INIT_HDR[i] + HCRED_W'(grow_win_steps[K]);
+      assign win_data = INIT_DATA[i] + (DCRED_W'(grow_win_steps[K]) << 5);
+    end
+
+    // Partner never holds more than the window
+    a_hdr_within_window : assert property (@(posedge i_clk)
+      disable iff (!i_rst_n || !i_link_up[P] || !link_up_d[P])
+      (cl_hdr_r[i] - cr_hdr_flat[i]) <= win_hdr);
+    a_data_within_window : assert property (@(posedge i_clk)
+      disable iff (!i_rst_n || !i_link_up[P] || !link_up_d[P])
+      (cl_data_r[i] - cr_data_flat[i]) <= win_data);
+    a_init_while_down : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_link_up[P] |=> (cl_hdr_r[i] == INIT_HDR[i]) && (cl_data_r[i] == INIT_DATA[i]));
   end
 
   for (genvar e = 0; e < PORTS; e++) begin : g_ret_chk
@@ -322,6 +479,12 @@ module csw_fc
       i_egr_ret_valid[e] |-> i_egr_ret_cls[e] != 2'd3);
     a_ing_ret_cls : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ing_ret_valid[e] |-> i_ing_ret_cls[e] != 2'd3);
+    a_egr_ret_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_egr_ret_valid[e] && !o_egr_ret_ready[e] |=>
+        i_egr_ret_valid[e] && $stable({i_egr_ret_src[e], i_egr_ret_cls[e], i_egr_ret_data[e]}));
+    a_ing_ret_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ing_ret_valid[e] && !o_ing_ret_ready[e] |=>
+        i_ing_ret_valid[e] && $stable({i_ing_ret_cls[e], i_ing_ret_data[e]}));
   end
 `endif
 

@@ -29,6 +29,8 @@ module csw_fc_partner
 
   // Available credits are kept in flops beside the consumed counts, so the
   // egress credit check starts from a register. The limit itself is implied.
+  // Only one class launches and one class is updated per cycle, so the
+  // counters share one consumption path and one limit path.
   logic [NUM_CLS-1:0]              hdr_inf_r;
   logic [NUM_CLS-1:0]              data_inf_r;
   logic [NUM_CLS-1:0][HCRED_W-1:0] hdr_used_r;
@@ -50,25 +52,41 @@ module csw_fc_partner
 
   assign link_drop = link_up_r && !i_link_up;
 
+  // ===========================================================================
+  // Consumption path
+  // ===========================================================================
+  logic [HCRED_W-1:0] cons_hdr_used;
+  logic [DCRED_W-1:0] cons_data_used;
+  logic [HCRED_W-1:0] cons_hdr_avail;
+  logic [DCRED_W-1:0] cons_data_avail;
+
+  assign cons_hdr_used   = hdr_used_r[i_cons_cls] + 1'b1;
+  assign cons_data_used  = data_used_r[i_cons_cls] + DCRED_W'(i_cons_data);
+  assign cons_hdr_avail  = hdr_avail_r[i_cons_cls] - 1'b1;
+  assign cons_data_avail = data_avail_r[i_cons_cls] - DCRED_W'(i_cons_data);
+
+  // ===========================================================================
+  // Limit path
+  // ===========================================================================
+  logic               pfc_after_cons;
+  logic [HCRED_W-1:0] pfc_hdr_avail;
+  logic [DCRED_W-1:0] pfc_data_avail;
+
+  assign pfc_after_cons = i_cons_valid && (i_cons_cls == i_pfc_cls);
+  assign pfc_hdr_avail  = i_pfc_hdr
+                        - (pfc_after_cons ? cons_hdr_used : hdr_used_r[i_pfc_cls]);
+  assign pfc_data_avail = i_pfc_data
+                        - (pfc_after_cons ? cons_data_used : data_used_r[i_pfc_cls]);
+
+  // ===========================================================================
+  // Counters per class
+  // ===========================================================================
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
-    logic               pfc_hit;
-    logic               pfc_hdr_set;
-    logic               pfc_data_set;
-    logic               cons_hit;
-    logic [HCRED_W-1:0] hdr_cons;
-    logic [DCRED_W-1:0] data_cons;
-    logic [HCRED_W-1:0] hdr_used_nxt;
-    logic [DCRED_W-1:0] data_used_nxt;
+    logic pfc_hit;
+    logic cons_hit;
 
-    assign pfc_hit      = i_pfc_valid && (i_pfc_cls == 2'(c));
-    assign pfc_hdr_set  = pfc_hit && (i_pfc_init || !hdr_inf_r[c]);
-    assign pfc_data_set = pfc_hit && (i_pfc_init || !data_inf_r[c]);
-    assign cons_hit     = i_cons_valid && (i_cons_cls == 2'(c));
-    assign hdr_cons     = cons_hit ? HCRED_W'(1) : '0;
-    assign data_cons    = cons_hit ? DCRED_W'(i_cons_data) : '0;
-
-    assign hdr_used_nxt  = hdr_used_r[c] + hdr_cons;
-    assign data_used_nxt = data_used_r[c] + data_cons;
+    assign pfc_hit  = i_pfc_valid && (i_pfc_cls == 2'(c));
+    assign cons_hit = i_cons_valid && (i_cons_cls == 2'(c));
 
     // Infinite flags
     always_ff @(posedge i_clk) begin
@@ -81,18 +99,35 @@ module csw_fc_partner
       end
     end
 
-    // Consumed and available
+    // Consumed
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || link_drop) begin
-        hdr_used_r[c]   <= '0;
-        data_used_r[c]  <= '0;
-        hdr_avail_r[c]  <= '0;
+        hdr_used_r[c]  <= '0;
+        data_used_r[c] <= '0;
+      end else if (cons_hit) begin
+        hdr_used_r[c]  <= cons_hdr_used;
+        data_used_r[c] <= cons_data_used;
+      end
+    end
+
+    // Available; an infinite counter ignores UpdateFC values
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || link_drop) begin
+        hdr_avail_r[c] <= '0;
+      end else if (pfc_hit && (i_pfc_init || !hdr_inf_r[c])) begin
+        hdr_avail_r[c] <= pfc_hdr_avail;
+      end else if (cons_hit) begin
+        hdr_avail_r[c] <= cons_hdr_avail;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || link_drop) begin
         data_avail_r[c] <= '0;
-      end else begin
-        hdr_used_r[c]   <= hdr_used_nxt;
-        data_used_r[c]  <= data_used_nxt;
-        hdr_avail_r[c]  <= pfc_hdr_set  ? i_pfc_hdr - hdr_used_nxt   : hdr_avail_r[c] - hdr_cons;
-        data_avail_r[c] <= pfc_data_set ? i_pfc_data - data_used_nxt : data_avail_r[c] - data_cons;
+      end else if (pfc_hit && (i_pfc_init || !data_inf_r[c])) begin
+        data_avail_r[c] <= pfc_data_avail;
+      end else if (cons_hit) begin
+        data_avail_r[c] <= cons_data_avail;
       end
     end
   end

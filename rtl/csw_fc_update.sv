@@ -62,7 +62,7 @@ module csw_fc_update #(
     end
   end
 
-  assign o_req = req_r && i_link_up;
+  assign o_req = req_r;
 
   // ===========================================================================
   // Assertions

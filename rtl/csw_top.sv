@@ -603,10 +603,12 @@ module csw_top
     .i_ing_ret_valid (ing_ret_valid),
     .i_ing_ret_cls   (ing_ret_cls),
     .i_ing_ret_data  (ing_ret_data),
+    .o_ing_ret_ready (ing_ret_ready),
     .i_egr_ret_valid (egr_ret_valid),
     .i_egr_ret_src   (egr_ret_src),
     .i_egr_ret_cls   (egr_ret_cls),
     .i_egr_ret_data  (egr_ret_data),
+    .o_egr_ret_ready (egr_ret_ready),
     .i_pfc_valid     (pfc_valid),
     .i_pfc_init      (pfc_init),
     .i_pfc_cls       (pfc_cls),
@@ -620,10 +622,6 @@ module csw_top
     .i_tx_cons_cls   (tx_cons_cls),
     .i_tx_cons_data  (tx_cons_data)
   );
-
-  // Every return is taken in the cycle it is offered
-  assign ing_ret_ready = '1;
-  assign egr_ret_ready = '1;
 
   // ===========================================================================
   // Egress

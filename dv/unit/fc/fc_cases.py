@@ -1,6 +1,8 @@
 # =============================================================================
-# fc_cases.py : csw_fc smoke tests
+# fc_cases.py : csw_fc unit tests
 # =============================================================================
+
+import random
 
 import cocotb
 from cocotb.clock import Clock
@@ -11,14 +13,20 @@ from unit_run import field
 # -----------------------------------------------------------------------------
 # Figures from the specification
 # -----------------------------------------------------------------------------
-PORTS   = 5
+PORTS      = 5
 P, NP, CPL = 0, 1, 2
-HDR_W   = 8
-DATA_W  = 12
-POOL    = 209
-INIT    = {0: {P: (29, 464), NP: (4, 2), CPL: (17, 544)}}
+HDR_W      = 8
+DATA_W     = 12
+HDR_MOD    = 1 << HDR_W
+DATA_MOD   = 1 << DATA_W
+POOL       = 209
+STEP_CELLS = 18
+POOL_STEPS = POOL // STEP_CELLS
+LINK_LOOP  = 240
+INIT       = {0: {P: (29, 464), NP: (4, 2), CPL: (17, 544)}}
 for port in range(1, PORTS):
     INIT[port] = {P: (1, 32), NP: (4, 2), CPL: (1, 32)}
+GROWABLE   = [(p, c) for p in range(1, PORTS) for c in (P, CPL)]
 
 
 def reserve(hdr: int, data: int) -> int:
@@ -29,14 +37,41 @@ def cap(port: int) -> int:
     return 300 if port == 0 else 160
 
 
+def steps_of(port: int, cls: int, hdr: int) -> int:
+    return hdr - INIT[port][cls][0]
+
+
 # -----------------------------------------------------------------------------
 # Environment
 # -----------------------------------------------------------------------------
 class FcEnv:
+    """Drives csw_fc; returners hold each return until ready, and an optional
+    link model acknowledges UpdateFC requests and lets partners spend what
+    they have heard of."""
+
     def __init__(self, dut):
         self.dut = dut
         self.cycle = 0
         self.cr = {p: {c: [0, 0] for c in (P, NP, CPL)} for p in range(PORTS)}
+        self.ing_q = {p: [] for p in range(PORTS)}
+        self.egr_q = {e: [] for e in range(PORTS)}
+        self.offered = {p: {} for p in range(2 * PORTS)}
+        self.returned = {(p, c): [0, 0] for p in range(PORTS) for c in (P, NP, CPL)}
+        self.longest_wait = 0
+        self.ready_at_offer = 0
+        self.link_prev = 0
+        self.track_cr = False
+        self.next_ack = 0
+
+        # Link model
+        self.auto_ack = False
+        self.ack_now = 0
+        self.heard = {(p, c): list(INIT[p][c]) for p in range(PORTS) for c in (P, NP, CPL)}
+        self.in_flight = []
+        self.spenders = set()
+        self.loop = LINK_LOOP
+        self.depart = 40
+        self.departures = []
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.i_clk, 1666, unit="ps").start())
@@ -46,6 +81,7 @@ class FcEnv:
         for _ in range(4):
             await RisingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
+        cocotb.start_soon(self._monitor())
 
     def idle(self):
         for name in ("i_upd_ack", "i_ing_ret_valid", "i_ing_ret_cls", "i_ing_ret_data",
@@ -60,16 +96,122 @@ class FcEnv:
         data = 0
         for p in range(PORTS):
             for c in (P, NP, CPL):
-                hdr |= self.cr[p][c][0] << ((p * 3 + c) * HDR_W)
-                data |= self.cr[p][c][1] << ((p * 3 + c) * DATA_W)
+                hdr |= (self.cr[p][c][0] % HDR_MOD) << ((p * 3 + c) * HDR_W)
+                data |= (self.cr[p][c][1] % DATA_MOD) << ((p * 3 + c) * DATA_W)
         self.dut.i_cr_hdr.value = hdr
         self.dut.i_cr_data.value = data
+
+    # Returns, held until ready
+    def ret_ing(self, port: int, cls: int, data: int):
+        self.ing_q[port].append((cls, data))
+        self.drive_returns()
+
+    def ret_egr(self, egress: int, src: int, cls: int, data: int):
+        self.egr_q[egress].append((src, cls, data))
+        self.drive_returns()
+
+    def pending(self) -> int:
+        return sum(len(q) for q in self.ing_q.values()) + sum(len(q) for q in self.egr_q.values())
+
+    def drive_returns(self):
+        valid = cls_word = data_word = 0
+        for p, queue in self.ing_q.items():
+            if queue:
+                cls, data = queue[0]
+                valid |= 1 << p
+                cls_word |= cls << (2 * p)
+                data_word |= data << (9 * p)
+                self.offered[p].setdefault(id(queue[0]), self.cycle)
+        self.dut.i_ing_ret_valid.value = valid
+        self.dut.i_ing_ret_cls.value = cls_word
+        self.dut.i_ing_ret_data.value = data_word
+        valid = src_word = cls_word = data_word = 0
+        for e, queue in self.egr_q.items():
+            if queue:
+                src, cls, data = queue[0]
+                valid |= 1 << e
+                src_word |= src << (3 * e)
+                cls_word |= cls << (2 * e)
+                data_word |= data << (6 * e)
+                self.offered[PORTS + e].setdefault(id(queue[0]), self.cycle)
+        self.dut.i_egr_ret_valid.value = valid
+        self.dut.i_egr_ret_src.value = src_word
+        self.dut.i_egr_ret_cls.value = cls_word
+        self.dut.i_egr_ret_data.value = data_word
+
+    def _transfer(self, index: int, queue: list, src: int, cls: int, data: int, link: int):
+        start = self.offered[index].pop(id(queue[0]))
+        if start == self.cycle:
+            self.ready_at_offer += 1
+        self.longest_wait = max(self.longest_wait, self.cycle - start)
+        queue.pop(0)
+        if src < PORTS and (link >> src) & (self.link_prev >> src) & 1:
+            entry = self.returned[(src, cls)]
+            entry[0] += 1
+            entry[1] += data
+            if self.track_cr:
+                self.cr[src][cls] = list(entry)
+
+    async def _monitor(self):
+        """Samples each cycle just before its clock edge: handshakes and acknowledges."""
+        while True:
+            await ReadOnly()
+            link = int(self.dut.i_link_up.value)
+            ing_ready = int(self.dut.o_ing_ret_ready.value)
+            egr_ready = int(self.dut.o_egr_ret_ready.value)
+            for p, queue in self.ing_q.items():
+                if queue and (ing_ready >> p) & 1:
+                    cls, data = queue[0]
+                    self._transfer(p, queue, p, cls, data, link)
+            for e, queue in self.egr_q.items():
+                if queue and (egr_ready >> e) & 1:
+                    src, cls, data = queue[0]
+                    self._transfer(PORTS + e, queue, src, cls, data, link)
+
+            # UpdateFC sent with the limits of the acknowledge cycle
+            requests = int(self.dut.o_upd_req.value)
+            for index in range(PORTS * 3):
+                if (self.ack_now >> index) & 1:
+                    port, cls = divmod(index, 3)
+                    self.in_flight.append((self.cycle + self.loop, (port, cls), self.cl(port, cls)))
+            self.next_ack = (requests & ~self.ack_now) if self.auto_ack else 0
+            self.link_prev = link
+            await RisingEdge(self.dut.i_clk)
 
     async def step(self):
         """Finish this cycle; inputs written after the return belong to the next."""
         await RisingEdge(self.dut.i_clk)
         self.cycle += 1
         self.idle()
+        self.drive_returns()
+
+        # Partner hears limits one loop after they were sent and spends them
+        arrived = [item for item in self.in_flight if item[0] <= self.cycle]
+        self.in_flight = [item for item in self.in_flight if item[0] > self.cycle]
+        for _, key, limit in arrived:
+            self.heard[key] = list(limit)
+        for key in self.spenders:
+            port, cls = key
+            spent = (self.heard[key][0] - self.cr[port][cls][0]) % HDR_MOD
+            self.departures += [(self.cycle + self.depart, port, cls)] * spent
+            self.cr[port][cls] = list(self.heard[key])
+        self.drive_cr()
+
+        # Spent credits leave the switch and return through egress 0
+        due = [item for item in self.departures if item[0] <= self.cycle]
+        self.departures = [item for item in self.departures if item[0] > self.cycle]
+        for _, port, cls in due:
+            self.ret_egr(0, port, cls, 32)
+        self.ack_now = self.next_ack
+        self.dut.i_upd_ack.value = self.next_ack
+
+    async def drain(self, limit: int = 200):
+        for _ in range(limit):
+            if not self.pending():
+                break
+            await self.step()
+        assert not self.pending(), "returns still pending"
+        await settle(self, 3)
 
     def cl(self, port: int, cls: int) -> tuple[int, int]:
         return (field(int(self.dut.o_cl_hdr.value), port * 3 + cls, HDR_W),
@@ -91,8 +233,14 @@ async def settle(env: FcEnv, cycles: int):
         await env.step()
 
 
+def expected_limit(env: FcEnv, port: int, cls: int, grown: int = 0) -> tuple[int, int]:
+    hdr, data = env.returned[(port, cls)]
+    return ((INIT[port][cls][0] + hdr + grown) % HDR_MOD,
+            (INIT[port][cls][1] + data + 32 * grown) % DATA_MOD)
+
+
 # -----------------------------------------------------------------------------
-# Tests
+# Advertisement and returns
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def test_initial_advertisement(dut):
@@ -105,6 +253,7 @@ async def test_initial_advertisement(dut):
             assert env.cl(p, c) == INIT[p][c], f"port {p} class {c}: {env.cl(p, c)}"
             assert env.upd_req(p, c) == 0
             assert env.avail(p, c) == (0, 0, 0, 0)
+    assert int(dut.o_ing_ret_ready.value) == 0 and int(dut.o_egr_ret_ready.value) == 0
 
 
 @cocotb.test()
@@ -118,17 +267,16 @@ async def test_returns_and_update_spacing(dut):
     env.cr[2][NP] = [4, 2]
     env.drive_cr()
     await env.step()
-    dut.i_ing_ret_valid.value = 1 << 2
-    dut.i_ing_ret_cls.value = NP << 4
-    dut.i_ing_ret_data.value = 1 << 18
-    dut.i_egr_ret_valid.value = 0b11001
-    dut.i_egr_ret_src.value = (2 << 0) | (5 << 3) | (2 << 9) | (2 << 12)
-    dut.i_egr_ret_cls.value = (NP << 0) | (CPL << 2) | (NP << 6) | (NP << 8)
-    dut.i_egr_ret_data.value = 1 << 0
-    await settle(env, 3)
+    env.ret_ing(2, NP, 1)
+    env.ret_egr(0, 2, NP, 1)
+    env.ret_egr(1, 5, CPL, 0)
+    env.ret_egr(3, 2, NP, 0)
+    env.ret_egr(4, 2, NP, 0)
+    await env.drain()
     await ReadOnly()
-    assert env.cl(2, NP) == (8, 4), f"summed returns: {env.cl(2, NP)}"
+    assert env.cl(2, NP) == (8, 4), f"serialized returns: {env.cl(2, NP)}"
     assert env.cl(2, CPL) == INIT[2][CPL], "a local return reached a port"
+    assert env.ready_at_offer == 0, "ready rose in the cycle a return was offered"
 
     # Request rises and holds until the acknowledge
     for _ in range(4):
@@ -149,8 +297,7 @@ async def test_returns_and_update_spacing(dut):
     env.cr[2][NP] = [5, 2]
     env.drive_cr()
     await env.step()
-    dut.i_ing_ret_valid.value = 1 << 2
-    dut.i_ing_ret_cls.value = NP << 4
+    env.ret_ing(2, NP, 0)
     rise = None
     for _ in range(40):
         await env.step()
@@ -163,58 +310,204 @@ async def test_returns_and_update_spacing(dut):
     assert env.cl(2, NP) == (9, 4)
 
 
-async def consume_everything(env: FcEnv, classes: list[tuple[int, int]], cycles: int):
-    """Partner spends every credit it is given, and no TLP leaves the switch."""
-    for _ in range(cycles):
+@cocotb.test()
+async def test_same_source_returns(dut):
+    """Every egress and the ingress return port 0's posted credits in the same
+    cycles, over and over; nothing is lost and nobody waits past one round."""
+    env = FcEnv(dut)
+    await env.start()
+    env.track_cr = True
+    dut.i_link_up.value = (1 << PORTS) - 1
+    await settle(env, 4)
+    random.seed(3)
+
+    for burst in range(60):
+        env.ret_ing(0, P, random.randint(0, 32))
+        for e in range(PORTS):
+            env.ret_egr(e, 0, P, random.randint(0, 32))
+        await settle(env, random.choice((1, 2, 6, 12)))
+    await env.drain(400)
+    await ReadOnly()
+    assert env.cl(0, P) == expected_limit(env, 0, P), \
+        f"limit {env.cl(0, P)}, returned {env.returned[(0, P)]}"
+    assert env.ready_at_offer == 0, "ready rose in the cycle a return was offered"
+    assert env.longest_wait <= 2 * PORTS + 1, f"a return waited {env.longest_wait} cycles"
+    dut._log.info("longest wait for ready: %d cycles", env.longest_wait)
+
+
+@cocotb.test()
+async def test_random_returns_with_backpressure(dut):
+    """Random returns from all ten returners to random sources and classes,
+    with link-downs on some ports; every accepted credit counts exactly once."""
+    env = FcEnv(dut)
+    await env.start()
+    env.track_cr = True
+    link = (1 << PORTS) - 1
+    dut.i_link_up.value = link
+    await settle(env, 4)
+    random.seed(7)
+
+    for cycle in range(3000):
+        for p in range(PORTS):
+            if len(env.ing_q[p]) < 3 and random.random() < 0.15:
+                env.ret_ing(p, random.choice((P, NP, CPL)), random.randint(0, 256))
+            if len(env.egr_q[p]) < 3 and random.random() < 0.3:
+                env.ret_egr(p, random.randint(0, 5), random.choice((P, NP, CPL)), random.randint(0, 32))
+        if cycle in (1000, 2000):
+            port = random.randint(1, PORTS - 1)
+            link &= ~(1 << port)
+            dut.i_link_up.value = link
+            await env.step()
+            for c in (P, NP, CPL):
+                env.returned[(port, c)] = [0, 0]
+                env.cr[port][c] = [0, 0]
+            await settle(env, random.randint(1, 3))
+            link |= 1 << port
+            dut.i_link_up.value = link
+        await env.step()
+    await env.drain(400)
+    await ReadOnly()
+    for p in range(PORTS):
+        for c in (P, NP, CPL):
+            grown = 0
+            if (p, c) in GROWABLE:
+                grown = (env.cl(p, c)[0] - expected_limit(env, p, c)[0]) % HDR_MOD
+                assert grown <= 8, f"port {p} class {c} grew {grown} steps"
+            assert env.cl(p, c) == expected_limit(env, p, c, grown), \
+                f"port {p} class {c}: limit {env.cl(p, c)}, returned {env.returned[(p, c)]}"
+    dut._log.info("longest wait for ready: %d cycles", env.longest_wait)
+
+
+# -----------------------------------------------------------------------------
+# Growth
+# -----------------------------------------------------------------------------
+async def run_until_grown(env: FcEnv, port: int, cls: int, hdr: int, limit: int) -> int | None:
+    for _ in range(limit):
+        await env.step()
         await ReadOnly()
-        for p, c in classes:
-            env.cr[p][c] = list(env.cl(p, c))
-        await RisingEdge(env.dut.i_clk)
-        env.cycle += 1
-        env.idle()
+        if env.cl(port, cls)[0] - env.returned[(port, cls)][0] >= hdr:
+            return env.cycle
+    return None
 
 
 @cocotb.test()
 async def test_growth_to_cap(dut):
+    """A partner that spends whatever it has heard of, with its TLPs leaving
+    the switch, grows to the cap of 160 cells within a few link loops, and an
+    idle class does not grow."""
     env = FcEnv(dut)
     await env.start()
+    env.auto_ack = True
+    env.spenders = {(1, P)}
     dut.i_link_up.value = (1 << PORTS) - 1
-    await settle(env, 4)
-    await consume_everything(env, [(1, P)], 200)
+    await settle(env, 2)
+    start = env.cycle
+    done = await run_until_grown(env, 1, P, 9, 3000)
+    assert done is not None, f"window reached only {env.cl(1, P)}"
+    await settle(env, 1200)
     await ReadOnly()
-    hdr, data = env.cl(1, P)
+    grown = (env.cl(1, P)[0] - expected_limit(env, 1, P)[0]) % HDR_MOD
+    assert env.cl(1, P) == expected_limit(env, 1, P, grown)
+    hdr, data = INIT[1][P][0] + grown, INIT[1][P][1] + 32 * grown
     assert (hdr, data) == (9, 288), f"grown window {hdr}/{data}"
     assert reserve(hdr, data) <= cap(1) < reserve(hdr + 1, data + 32)
     assert env.cl(1, CPL) == INIT[1][CPL], "an idle class grew"
+    dut._log.info("floor to cap in %d cycles (%.1f link loops)",
+                  done - start, (done - start) / LINK_LOOP)
 
 
 @cocotb.test()
 async def test_growth_pool_limit(dut):
     env = FcEnv(dut)
     await env.start()
+    env.auto_ack = True
+    env.spenders = set(GROWABLE)
     dut.i_link_up.value = (1 << PORTS) - 1
-    await settle(env, 4)
-    classes = [(p, c) for p in range(PORTS) for c in (P, CPL)]
-    await consume_everything(env, classes, 600)
+    await settle(env, 4000)
     await ReadOnly()
 
     used = 0
-    for p, c in classes:
-        hdr, data = env.cl(p, c)
-        floor = reserve(*INIT[p][c])
+    steps = 0
+    for p, c in GROWABLE:
+        grown = steps_of(p, c, env.cl(p, c)[0] - env.returned[(p, c)][0])
+        assert env.cl(p, c) == expected_limit(env, p, c, grown), f"port {p} class {c}: {env.cl(p, c)}"
+        hdr, data = INIT[p][c][0] + grown, INIT[p][c][1] + 32 * grown
         assert reserve(hdr, data) <= cap(p), f"port {p} class {c} beyond its cap"
-        used += reserve(hdr, data) - floor
+        used += reserve(hdr, data) - reserve(*INIT[p][c])
+        steps += grown
     assert used <= POOL, f"pool overdrawn: {used} cells"
-    for p, c in classes:
-        hdr, data = env.cl(p, c)
-        step = reserve(hdr + 1, data + 32) - reserve(hdr, data)
-        assert reserve(hdr + 1, data + 32) > cap(p) or used + step > POOL, \
-            f"port {p} class {c} could still grow ({used} cells used)"
+    assert steps == POOL_STEPS, f"{steps} steps granted, the pool holds {POOL_STEPS}"
     for p in range(PORTS):
         assert env.cl(p, NP) == INIT[p][NP], "non-posted grew"
-    dut._log.info("pool cells used by growth: %d of %d", used, POOL)
+    assert env.cl(0, P) == INIT[0][P] and env.cl(0, CPL) == INIT[0][CPL], "port 0 grew"
+    dut._log.info("pool cells used by growth: %d of %d in %d steps", used, POOL, steps)
+
+    # A link-down gives its steps back, and the others take them
+    freed = [steps_of(3, c, env.cl(3, c)[0] - env.returned[(3, c)][0]) for c in (P, CPL)]
+    await env.step()
+    dut.i_link_up.value = ((1 << PORTS) - 1) & ~(1 << 3)
+    env.spenders -= {(3, P), (3, CPL)}
+    env.departures = [item for item in env.departures if item[1] != 3]
+    for c in (P, NP, CPL):
+        env.cr[3][c] = [0, 0]
+        env.heard[(3, c)] = list(INIT[3][c])
+    await settle(env, 3000)
+    await ReadOnly()
+    grown = {(p, c): steps_of(p, c, env.cl(p, c)[0] - env.returned[(p, c)][0]) for p, c in GROWABLE}
+    steps = sum(grown[key] for key in GROWABLE if key[0] != 3)
+    at_cap = all(grown[key] == 8 for key in GROWABLE if key[0] != 3)
+    assert steps == POOL_STEPS or at_cap, f"{steps} steps after port 3 freed {sum(freed)}"
 
 
+@cocotb.test()
+async def test_growth_needs_acknowledge(dut):
+    """Growth follows what the partner has heard of: with no UpdateFC sent,
+    a class grows once from its floor (heard in InitFC) and then waits."""
+    env = FcEnv(dut)
+    await env.start()
+    env.auto_ack = False
+    env.spenders = {(2, CPL)}
+    dut.i_link_up.value = (1 << PORTS) - 1
+    await settle(env, 2500)
+    await ReadOnly()
+    assert env.cl(2, CPL) in (expected_limit(env, 2, CPL), expected_limit(env, 2, CPL, 1)), \
+        f"unheard class grew to {env.cl(2, CPL)}, returned {env.returned[(2, CPL)]}"
+
+
+@cocotb.test()
+async def test_no_growth_with_credits_to_spare(dut):
+    """After one step from its floor, a partner that keeps one header of what
+    it has heard in hand is not stalled, and its class stays as it is."""
+    env = FcEnv(dut)
+    await env.start()
+    env.auto_ack = True
+    env.spenders = {(4, P)}
+    dut.i_link_up.value = (1 << PORTS) - 1
+    await settle(env, 2)
+    assert await run_until_grown(env, 4, P, 2, 1000) is not None, "no first step"
+    env.spenders = set()
+
+    owed = 0
+    for _ in range(3000):
+        heard = env.heard[(4, P)]
+        spent = env.cr[4][P]
+        if heard[0] - 1 > spent[0]:
+            owed += heard[0] - 1 - spent[0]
+            env.cr[4][P] = [heard[0] - 1, heard[1] - 32]
+            env.drive_cr()
+        if owed and not env.egr_q[1]:
+            env.ret_egr(1, 4, P, 32)
+            owed -= 1
+        await env.step()
+    await env.drain()
+    await ReadOnly()
+    assert env.returned[(4, P)][0] > 5, "the loop did not run"
+    assert env.cl(4, P) == expected_limit(env, 4, P, 1), f"class grew: {env.cl(4, P)}"
+
+
+# -----------------------------------------------------------------------------
+# Partner credits and refresh
+# -----------------------------------------------------------------------------
 @cocotb.test()
 async def test_partner_credits(dut):
     env = FcEnv(dut)
@@ -262,6 +555,27 @@ async def test_partner_credits(dut):
     await ReadOnly()
     assert env.avail(3, CPL) == (0, 11, 0, 252)
 
+    # UpdateFC of one class and consumption of another in one cycle
+    await env.step()
+    dut.i_tx_cons_valid.value = 1 << 3
+    dut.i_tx_cons_cls.value = CPL << 6
+    dut.i_tx_cons_data.value = 2 << 18
+    await pfc(0, NP, 6, 0)
+    await ReadOnly()
+    assert env.avail(3, CPL) == (0, 10, 0, 250)
+    assert env.avail(3, NP)[0:3] == (0, 6, 1)
+
+    # Modular limits across the wrap of the fields
+    await env.step()
+    for _ in range(3):
+        dut.i_tx_cons_valid.value = 1 << 3
+        dut.i_tx_cons_cls.value = CPL << 6
+        dut.i_tx_cons_data.value = 32 << 18
+        await env.step()
+    await pfc(0, CPL, (15 + 250) % HDR_MOD, (354 + 4000) % DATA_MOD)
+    await ReadOnly()
+    assert env.avail(3, CPL) == (0, (15 + 250 - 5) % HDR_MOD, 0, (354 + 4000 - 8 - 2 - 96) % DATA_MOD)
+
     # Link-down clears everything
     await env.step()
     dut.i_link_up.value = 0
@@ -300,11 +614,9 @@ async def test_periodic_refresh(dut):
 # -----------------------------------------------------------------------------
 async def return_to_request(env: FcEnv, port: int, cls: int) -> int:
     """Partner spends one header and it returns in this cycle; cycles to o_upd_req."""
-    dut = env.dut
     env.cr[port][cls][0] += 1
     env.drive_cr()
-    dut.i_ing_ret_valid.value = 1 << port
-    dut.i_ing_ret_cls.value = cls << (2 * port)
+    env.ret_ing(port, cls, 0)
     start = env.cycle
     for _ in range(40):
         await env.step()
