@@ -238,27 +238,100 @@ Shared pool                                        209
 Total                                              1024
 ======================================== ========= =========
 
-A posted or completion class grows by one header and 32 data credits while the
-partner's available credits (limit minus received) stay below one header or 32
-data credits, if the pool has room and the class stays within its cap (160
-cells for ports 1 to 4, 300 cells for port 0). A class that goes idle keeps
-its credits.
+Credit returns are serialized. Each of the ten returners (the five ingress
+ports for dropped TLPs and the five egress ports for departed TLPs) holds its
+return on ``o_ret_*`` until ``i_ret_ready``, so its own output register is its
+pending entry. One round robin arbiter over the ten returners and the growth
+request picks one return per cycle for the whole switch, and one adder adds
+it to the limit of its port and class. The ready of the winner is a register
+set in the cycle after it was picked, so it never depends on that cycle's
+valid, and the fields captured at the pick are the fields held at the
+transfer. The timing of one return is given in the following table.
+
+===== =====================================================================
+Cycle Step
+===== =====================================================================
+t     Return valid, picked by the arbiter, fields registered
+t+1   ``i_ret_ready`` high, transfer, limit read, added and written back
+t+2   Limit visible on ``o_cl_*``, ``o_upd_req`` may rise (16-cycle spacing)
+===== =====================================================================
+
+A returner can therefore transfer at most every second cycle, and a return
+waits at most 10 cycles for its pick. Two egress ports that finish TLPs of
+one source and class in the same cycle are both held and both counted, so
+no return is ever dropped. The whole switch returns at most one TLP per
+cycle, which is well above the rate the credit windows allow (together about
+0.5 headers per cycle over a 300-cycle loop). A return counts only when the
+link of its port is up in the pick cycle and in the transfer cycle. Returns to
+the local writer (source 5) are taken and dropped. An assertion checks, per
+port and class, that the credits accepted at the handshakes equal the credits
+added to the limits.
+
+Growth is decided from what the partner can have heard of. After each
+judgement of a class, the limit of its next acknowledged UpdateFC is taken as
+its snapshot (at link-up the snapshot is the InitFC value). Each growable
+class is judged once every 288 cycles, classes 16 cycles apart, which covers
+the 240-cycle link loop and the UpdateFC spacing. The partner is stalled when
+its received header count has reached the snapshot, which means it spent
+everything of a limit it had heard of a whole loop earlier. A partner with
+credits to spare holds some back, and a class whose UpdateFC is still waiting
+is not judged. Header credits suffice for the test, because the floors of
+ports 1 to 4 carry 32 data credits per header, so data never runs out before
+headers. The growth rules are listed in the following table.
+
+========================== ===================================================
+Rule                       Value
+========================== ===================================================
+Growable classes           Posted and completion of ports 1 to 4
+Step                       One header and 32 data credits
+Growth when stalled        Doubles the header window (1, 2, 4, 8, 9 headers)
+Cap                        160 cells, 9 headers and 288 data credits (157
+                           cells)
+Pool                       11 steps, each counted as 18 cells (the most one
+                           step reserves), 198 of the 209 cells
+Release                    Steps return to the pool at link-down
+========================== ===================================================
+
+A growth step is taken from the pool when it is decided and reaches the limit
+through the return adder within a few cycles. The pool is recounted once per
+pass over the classes, so a link-down frees its steps at the end of that pass.
+Port 0 does not grow. Its windows are sized for the targets, and its cap of
+300 cells would allow at most one posted step. The non-posted class never
+grows. A class that goes idle keeps its credits.
+
+The rate a single downstream port is designed to reach for 512-byte posted
+writes upstream is its link rate, 63 Gb/s including framing. One such write
+is 536 bytes on the wire, 41 cycles at 63 Gb/s. The credit loop seen by the
+partner is about 320 cycles: 41 cycles of reception, 4 cycles to the
+decision, 21 cycles of transmission at 126 Gb/s upstream, 5 cycles for the
+head free and the return, about 10 cycles of UpdateFC spacing on average and
+the 240-cycle link loop. The link rate therefore needs 8 headers, and the cap
+gives 9. From the floor the window reaches the cap in four judgements, about
+1,200 cycles (five link loops). Four ports writing upstream together share the
+floors and the pool, 4 + 11 = 15 headers, against about 17 needed to keep
+the upstream egress at 126 Gb/s with the longer loop of a shared egress, so
+they are designed to reach about 110 Gb/s together. The pool is granted in
+the order the classes stall, not evenly.
 
 The completion window of port 0 is 17 headers and 544 data credits, two
 completions more than first planned. The loop of a 512-byte completion,
 measured by the second-target test, is about 322 cycles rather than 313,
 because the credits return only when the completion has left its downstream
 port at 63 Gb/s. With 15 headers the completions filled 94.95% of the
-upstream rate. Growth could not close the gap, because the partner is
-starved while the limits it has not yet heard of are already above its needs
-(section 10).
+upstream rate.
 
 ``o_upd_req`` for a class rises when its limit differs from the value last
 acknowledged and at least 16 cycles have passed since that class's last
-acknowledge, and every 18,000 cycles regardless. Partner limits are taken from
-``i_pfc_*``, with zero in an InitFC meaning infinite, and the credits consumed
-are counted from ``i_tx_cons_*``. A consumption reported in cycle t is
-reflected in ``o_tx_*_avail`` in cycle t+1.
+acknowledge, and every 18,000 cycles regardless. ``o_cl_*`` and ``o_upd_req``
+are driven from registers. Partner limits are taken from ``i_pfc_*``, with
+zero in an InitFC meaning infinite, and the credits consumed are counted from
+``i_tx_cons_*``. A consumption reported in cycle t is reflected in
+``o_tx_*_avail`` in cycle t+1. The consumed and available counts of one port
+share one consumption path and one UpdateFC path, because only one class
+launches and one class is updated per cycle. An UpdateFC is reduced by the
+consumed count from registers, and a launch of the same class in the same
+cycle is taken off through the consumption subtractor, so no adder follows
+another behind the egress decision.
 
 6. Egress
 =========
@@ -311,13 +384,10 @@ section 5.
 
 The following limitations of the design as built are known.
 
-* Credit growth is decided from the limit the core has reached, not from the
-  limit the partner has heard of. When the loop is dominated by the link's
-  latency, the returned credits raise the limit well before the partner
-  learns of them, so a starved partner rarely looks starved and the class
-  seldom grows.
-* A credit return that arrives in the last cycle a link is down is counted
-  into the new link's limit.
+* Growth is judged against a fixed period of 288 cycles. A link whose credit
+  loop is longer than about 270 cycles looks unstalled and does not grow.
+* Credits of TLPs received before a link-down that leave the store after the
+  link is up again are counted into the new link's limit.
 * The next head of a list can take up to about ten cycles under heavy
   descriptor bank contention (section 4).
 * The link-down flush, error messages, error counters, the PCI Power

@@ -55,28 +55,30 @@ module csw_fc_partner
   // ===========================================================================
   // Consumption path
   // ===========================================================================
+  // The launch arrives late in the cycle, so the limit difference of an
+  // UpdateFC is formed from registers alone, and a launch of the same class in
+  // the same cycle is taken off it through the consumption subtractor.
+  logic               pfc_same;
+  logic               pfc_hdr_after;
+  logic               pfc_data_after;
+  logic [HCRED_W-1:0] pfc_hdr_base;
+  logic [DCRED_W-1:0] pfc_data_base;
   logic [HCRED_W-1:0] cons_hdr_used;
   logic [DCRED_W-1:0] cons_data_used;
   logic [HCRED_W-1:0] cons_hdr_avail;
   logic [DCRED_W-1:0] cons_data_avail;
 
+  assign pfc_hdr_base   = i_pfc_hdr - hdr_used_r[i_pfc_cls];
+  assign pfc_data_base  = i_pfc_data - data_used_r[i_pfc_cls];
+  assign pfc_same       = i_pfc_valid && (i_cons_cls == i_pfc_cls);
+  assign pfc_hdr_after  = pfc_same && (i_pfc_init || !hdr_inf_r[i_pfc_cls]);
+  assign pfc_data_after = pfc_same && (i_pfc_init || !data_inf_r[i_pfc_cls]);
+
   assign cons_hdr_used   = hdr_used_r[i_cons_cls] + 1'b1;
   assign cons_data_used  = data_used_r[i_cons_cls] + DCRED_W'(i_cons_data);
-  assign cons_hdr_avail  = hdr_avail_r[i_cons_cls] - 1'b1;
-  assign cons_data_avail = data_avail_r[i_cons_cls] - DCRED_W'(i_cons_data);
-
-  // ===========================================================================
-  // Limit path
-  // ===========================================================================
-  logic               pfc_after_cons;
-  logic [HCRED_W-1:0] pfc_hdr_avail;
-  logic [DCRED_W-1:0] pfc_data_avail;
-
-  assign pfc_after_cons = i_cons_valid && (i_cons_cls == i_pfc_cls);
-  assign pfc_hdr_avail  = i_pfc_hdr
-                        - (pfc_after_cons ? cons_hdr_used : hdr_used_r[i_pfc_cls]);
-  assign pfc_data_avail = i_pfc_data
-                        - (pfc_after_cons ? cons_data_used : data_used_r[i_pfc_cls]);
+  assign cons_hdr_avail  = (pfc_hdr_after ? pfc_hdr_base : hdr_avail_r[i_cons_cls]) - 1'b1;
+  assign cons_data_avail = (pfc_data_after ? pfc_data_base : data_avail_r[i_cons_cls])
+                         - DCRED_W'(i_cons_data);
 
   // ===========================================================================
   // Counters per class
@@ -114,20 +116,20 @@ module csw_fc_partner
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || link_drop) begin
         hdr_avail_r[c] <= '0;
-      end else if (pfc_hit && (i_pfc_init || !hdr_inf_r[c])) begin
-        hdr_avail_r[c] <= pfc_hdr_avail;
       end else if (cons_hit) begin
         hdr_avail_r[c] <= cons_hdr_avail;
+      end else if (pfc_hit && (i_pfc_init || !hdr_inf_r[c])) begin
+        hdr_avail_r[c] <= pfc_hdr_base;
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || link_drop) begin
         data_avail_r[c] <= '0;
-      end else if (pfc_hit && (i_pfc_init || !data_inf_r[c])) begin
-        data_avail_r[c] <= pfc_data_avail;
       end else if (cons_hit) begin
         data_avail_r[c] <= cons_data_avail;
+      end else if (pfc_hit && (i_pfc_init || !data_inf_r[c])) begin
+        data_avail_r[c] <= pfc_data_base;
       end
     end
   end
