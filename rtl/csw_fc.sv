@@ -51,7 +51,6 @@ module csw_fc
   // Constants
   // ===========================================================================
   localparam int LIM_N     = PORTS * NUM_CLS;                  // flat index 3p + c
-  localparam int LIM_W     = $clog2(LIM_N);
   localparam int GROW_N    = 2 * (PORTS - 1);
   localparam int GROW_W    = $clog2(GROW_N);
   localparam int STEP_W    = 4;
@@ -93,15 +92,24 @@ module csw_fc
     return 3 * (1 + k / 2) + ((k % 2 == 0) ? int'(CLS_P) : int'(CLS_CPL));
   endfunction
 
-  function automatic logic [GROW_N-1:0][LIM_W-1:0] grow_index_table();
-    logic [GROW_N-1:0][LIM_W-1:0] table_v;
+  function automatic logic [GROW_N-1:0][PORT_W-1:0] grow_port_table();
+    logic [GROW_N-1:0][PORT_W-1:0] table_v;
     for (int k = 0; k < GROW_N; k++) begin
-      table_v[k] = LIM_W'(grow_index(k));
+      table_v[k] = PORT_W'(grow_index(k) / NUM_CLS);
     end
     return table_v;
   endfunction
 
-  localparam logic [GROW_N-1:0][LIM_W-1:0] GROW_INDEX = grow_index_table();
+  function automatic logic [GROW_N-1:0][1:0] grow_cls_table();
+    logic [GROW_N-1:0][1:0] table_v;
+    for (int k = 0; k < GROW_N; k++) begin
+      table_v[k] = 2'(grow_index(k) % NUM_CLS);
+    end
+    return table_v;
+  endfunction
+
+  localparam logic [GROW_N-1:0][PORT_W-1:0] GROW_PORT = grow_port_table();
+  localparam logic [GROW_N-1:0][1:0]        GROW_CLS  = grow_cls_table();
 
   // ===========================================================================
   // Return arbitration
@@ -119,14 +127,12 @@ module csw_fc
   logic [GROW_W-1:0]  grow_class;
   logic [STEP_W-1:0]  grow_steps;
 
-  logic [PORTS-1:0][LIM_W-1:0] egr_index;
-  logic [(1<<SRC_W)-1:0]       link_by_src;
+  logic [(1<<SRC_W)-1:0] link_by_src;
 
   assign link_by_src = (1 << SRC_W)'(i_link_up);
 
   for (genvar p = 0; p < PORTS; p++) begin : g_req
     // A return to the local writer is taken and dropped
-    assign egr_index[p]         = LIM_W'(3 * int'(i_egr_ret_src[p]) + int'(i_egr_ret_cls[p]));
     assign req_valid[p]         = i_ing_ret_valid[p];
     assign req_valid[PORTS + p] = i_egr_ret_valid[p];
     assign req_keep[p]          = i_link_up[p];
@@ -170,36 +176,40 @@ module csw_fc
   // ===========================================================================
   // Chosen return
   // ===========================================================================
-  logic [LIM_W-1:0]     pick_index;
+  logic [PORT_W-1:0]    pick_port;
+  logic [1:0]           pick_cls;
   logic [INC_HDR_W-1:0] pick_hdr;
   logic [INC_W-1:0]     pick_data;
 
   always_comb begin
-    pick_index = '0;
-    pick_hdr   = '0;
-    pick_data  = '0;
+    pick_port = '0;
+    pick_cls  = '0;
+    pick_data = '0;
     for (int p = 0; p < PORTS; p++) begin
       if (gnt[p]) begin
-        pick_index = pick_index | LIM_W'(3 * p + int'(i_ing_ret_cls[p]));
-        pick_hdr   = pick_hdr | INC_HDR_W'(1);
-        pick_data  = pick_data | INC_W'(i_ing_ret_data[p]);
+        pick_port = pick_port | PORT_W'(p);
+        pick_cls  = pick_cls | i_ing_ret_cls[p];
+        pick_data = pick_data | INC_W'(i_ing_ret_data[p]);
       end
       if (gnt[PORTS + p]) begin
-        pick_index = pick_index | egr_index[p];
-        pick_hdr   = pick_hdr | INC_HDR_W'(1);
-        pick_data  = pick_data | INC_W'(i_egr_ret_data[p]);
+        pick_port = pick_port | PORT_W'(i_egr_ret_src[p]);
+        pick_cls  = pick_cls | i_egr_ret_cls[p];
+        pick_data = pick_data | INC_W'(i_egr_ret_data[p]);
       end
     end
     if (gnt[REQ_GROW]) begin
-      pick_index = pick_index | GROW_INDEX[grow_class];
-      pick_hdr   = pick_hdr | INC_HDR_W'(grow_steps);
-      pick_data  = pick_data | (INC_W'(grow_steps) << 5);
+      pick_port = pick_port | GROW_PORT[grow_class];
+      pick_cls  = pick_cls | GROW_CLS[grow_class];
+      pick_data = pick_data | (INC_W'(grow_steps) << 5);
     end
   end
 
+  assign pick_hdr = gnt[REQ_GROW] ? INC_HDR_W'(grow_steps) : INC_HDR_W'(1);
+
   logic                 stage_valid_r;
   logic                 stage_grow_r;
-  logic [LIM_W-1:0]     stage_index_r;
+  logic [PORT_W-1:0]    stage_port_r;
+  logic [1:0]           stage_cls_r;
   logic [INC_HDR_W-1:0] stage_hdr_r;
   logic [INC_W-1:0]     stage_data_r;
 
@@ -214,7 +224,8 @@ module csw_fc
   end
 
   always_ff @(posedge i_clk) begin
-    stage_index_r <= pick_index;
+    stage_port_r  <= pick_port;
+    stage_cls_r   <= pick_cls;
     stage_hdr_r   <= pick_hdr;
     stage_data_r  <= pick_data;
   end
@@ -224,32 +235,32 @@ module csw_fc
   // ===========================================================================
   // One adder serves every port and class. A return counts only if the link
   // of its port was up when it was chosen and is up when it is added.
-  logic [LIM_N-1:0][HCRED_W-1:0] cl_hdr_r;
-  logic [LIM_N-1:0][DCRED_W-1:0] cl_data_r;
-  logic [LIM_N-1:0]              link_of;
-  logic                          stage_live;
-  logic [HCRED_W-1:0]            sum_hdr;
-  logic [DCRED_W-1:0]            sum_data;
-  logic [LIM_N-1:0]              bump;
+  logic [PORTS-1:0][NUM_CLS-1:0][HCRED_W-1:0] cl_hdr_r;
+  logic [PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0] cl_data_r;
+  logic [LIM_N-1:0]                           link_of;
+  logic                                       stage_live;
+  logic [HCRED_W-1:0]                         sum_hdr;
+  logic [DCRED_W-1:0]                         sum_data;
+  logic [LIM_N-1:0]                           bump;
 
-  for (genvar i = 0; i < LIM_N; i++) begin : g_link_of
-    assign link_of[i] = i_link_up[i / NUM_CLS];
-  end
-
-  assign stage_live = stage_valid_r && link_of[stage_index_r];
-  assign sum_hdr    = cl_hdr_r[stage_index_r] + HCRED_W'(stage_hdr_r);
-  assign sum_data   = cl_data_r[stage_index_r] + DCRED_W'(stage_data_r);
+  assign stage_live = stage_valid_r && link_by_src[stage_port_r];
+  assign sum_hdr    = cl_hdr_r[stage_port_r][stage_cls_r] + HCRED_W'(stage_hdr_r);
+  assign sum_data   = cl_data_r[stage_port_r][stage_cls_r] + DCRED_W'(stage_data_r);
 
   for (genvar i = 0; i < LIM_N; i++) begin : g_cl
-    assign bump[i] = stage_live && (stage_index_r == LIM_W'(i));
+    localparam int P = i / NUM_CLS;
+    localparam int C = i % NUM_CLS;
+
+    assign link_of[i] = i_link_up[P];
+    assign bump[i]    = stage_live && (stage_port_r == PORT_W'(P)) && (stage_cls_r == 2'(C));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || !link_of[i]) begin
-        cl_hdr_r[i]  <= INIT_HDR[i];
-        cl_data_r[i] <= INIT_DATA[i];
+        cl_hdr_r[P][C]  <= INIT_HDR[i];
+        cl_data_r[P][C] <= INIT_DATA[i];
       end else if (bump[i]) begin
-        cl_hdr_r[i]  <= sum_hdr;
-        cl_data_r[i] <= sum_data;
+        cl_hdr_r[P][C]  <= sum_hdr;
+        cl_data_r[P][C] <= sum_data;
       end
     end
   end
@@ -276,7 +287,7 @@ module csw_fc
     localparam int I = grow_index(k);
 
     assign grow_link_up[k] = link_of[I];
-    assign grow_cl_hdr[k]  = cl_hdr_r[I];
+    assign grow_cl_hdr[k]  = cl_hdr_r[I / NUM_CLS][I % NUM_CLS];
     assign grow_ack[k]     = upd_ack_flat[I];
     assign grow_cr_hdr[k]  = cr_hdr_flat[I];
     assign grow_done[k]    = bump[I] && stage_grow_r;
@@ -363,7 +374,7 @@ module csw_fc
   logic [LIM_N-1:0][DCRED_W-1:0] cr_data_flat;
   logic [REQ_N-1:0]              req_fire;
   logic [REQ_N-1:0][SRC_W-1:0]   req_port;
-  logic [REQ_N-1:0][LIM_W-1:0]   req_index;
+  logic [REQ_N-1:0][1:0]         req_cls;
   logic [REQ_N-1:0][INC_W-1:0]   req_data;
   logic [LIM_N-1:0][31:0]        offered_hdr;
   logic [LIM_N-1:0][31:0]        offered_data;
@@ -372,18 +383,22 @@ module csw_fc
   logic [REQ_N-1:0][4:0]         wait_r;
 
   assign cr_data_flat = i_cr_data;
+
+  function automatic int flat(input logic [SRC_W-1:0] port, input logic [1:0] cls);
+    return NUM_CLS * int'(port) + int'(cls);
+  endfunction
   assign req_fire     = {1'b0, o_egr_ret_ready & i_egr_ret_valid, o_ing_ret_ready & i_ing_ret_valid};
 
   for (genvar p = 0; p < PORTS; p++) begin : g_req_fields
     assign req_port[p]          = SRC_W'(p);
-    assign req_index[p]         = LIM_W'(3 * p + int'(i_ing_ret_cls[p]));
+    assign req_cls[p]           = i_ing_ret_cls[p];
     assign req_data[p]          = INC_W'(i_ing_ret_data[p]);
     assign req_port[PORTS + p]  = i_egr_ret_src[p];
-    assign req_index[PORTS + p] = egr_index[p];
+    assign req_cls[PORTS + p]   = i_egr_ret_cls[p];
     assign req_data[PORTS + p]  = INC_W'(i_egr_ret_data[p]);
   end
   assign req_port[REQ_GROW]  = SRC_LOCAL;
-  assign req_index[REQ_GROW] = '0;
+  assign req_cls[REQ_GROW]   = '0;
   assign req_data[REQ_GROW]  = '0;
 
   always_ff @(posedge i_clk) begin
@@ -407,13 +422,16 @@ module csw_fc
       for (int r = 0; r < REQ_N; r++) begin
         if (req_fire[r] && (req_port[r] < SRC_W'(PORTS))
             && link_up_d[req_port[r]] && i_link_up[req_port[r]]) begin
-          offered_hdr[req_index[r]]  <= offered_hdr[req_index[r]] + 32'd1;
-          offered_data[req_index[r]] <= offered_data[req_index[r]] + 32'(req_data[r]);
+          offered_hdr[flat(req_port[r], req_cls[r])]  <= offered_hdr[flat(req_port[r], req_cls[r])] + 32'd1;
+          offered_data[flat(req_port[r], req_cls[r])] <= offered_data[flat(req_port[r], req_cls[r])]
+                                                        + 32'(req_data[r]);
         end
       end
       if (stage_live && !stage_grow_r) begin
-        added_hdr[stage_index_r]  <= added_hdr[stage_index_r] + 32'(stage_hdr_r);
-        added_data[stage_index_r] <= added_data[stage_index_r] + 32'(stage_data_r);
+        added_hdr[flat(stage_port_r, stage_cls_r)]  <= added_hdr[flat(stage_port_r, stage_cls_r)]
+                                                      + 32'(stage_hdr_r);
+        added_data[flat(stage_port_r, stage_cls_r)] <= added_data[flat(stage_port_r, stage_cls_r)]
+                                                      + 32'(stage_data_r);
       end
     end
   end
@@ -441,7 +459,7 @@ module csw_fc
     if (r < REQ_GROW) begin : g_match
       a_stage_matches : assert property (@(posedge i_clk) disable iff (!i_rst_n)
         take_r[r] |-> (req_data[r] == stage_data_r)
-                      && ((req_port[r] >= SRC_W'(PORTS)) || (req_index[r] == stage_index_r)));
+                      && ((req_port[r] >= SRC_W'(PORTS)) || ((req_port[r] == stage_port_r) && (req_cls[r] == stage_cls_r))));
     end
   end
 
@@ -464,12 +482,12 @@ module csw_fc
     // Partner never holds more than the window
     a_hdr_within_window : assert property (@(posedge i_clk)
       disable iff (!i_rst_n || !i_link_up[P] || !link_up_d[P])
-      (cl_hdr_r[i] - cr_hdr_flat[i]) <= win_hdr);
+      (cl_hdr_r[P][C] - cr_hdr_flat[i]) <= win_hdr);
     a_data_within_window : assert property (@(posedge i_clk)
       disable iff (!i_rst_n || !i_link_up[P] || !link_up_d[P])
-      (cl_data_r[i] - cr_data_flat[i]) <= win_data);
+      (cl_data_r[P][C] - cr_data_flat[i]) <= win_data);
     a_init_while_down : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_link_up[P] |=> (cl_hdr_r[i] == INIT_HDR[i]) && (cl_data_r[i] == INIT_DATA[i]));
+      !i_link_up[P] |=> (cl_hdr_r[P][C] == INIT_HDR[i]) && (cl_data_r[P][C] == INIT_DATA[i]));
   end
 
   for (genvar e = 0; e < PORTS; e++) begin : g_ret_chk
