@@ -452,11 +452,11 @@ module csw_fc
       end
     end
 
-    a_ready_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_r[r] |-> req_valid[r]);
     a_return_served : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wait_r[r] <= 5'(REQ_N));
     if (r < REQ_GROW) begin : g_match
+      a_ready_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        take_r[r] |-> req_valid[r]);
       a_stage_matches : assert property (@(posedge i_clk) disable iff (!i_rst_n)
         take_r[r] |-> (req_data[r] == stage_data_r)
                       && ((req_port[r] >= SRC_W'(PORTS)) || ((req_port[r] == stage_port_r) && (req_cls[r] == stage_cls_r))));

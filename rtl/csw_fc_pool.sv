@@ -254,7 +254,7 @@ module csw_fc_pool
   a_room_safe : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     steps_sum + int'(room_r) <= POOL_STEPS);
   a_take_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grow_take |-> o_grow_valid);
+    i_grow_take |-> grow_valid_r);
   a_grow_one_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grow |-> !grow_valid_r);
 

@@ -460,6 +460,46 @@ async def test_growth_pool_limit(dut):
 
 
 @cocotb.test()
+async def test_growth_with_link_flaps(dut):
+    """Growth on every class while links drop for a dozen cycles at random;
+    the pool and window assertions watch every cycle."""
+    env = FcEnv(dut)
+    await env.start()
+    env.auto_ack = True
+    env.spenders = set(GROWABLE)
+    link = (1 << PORTS) - 1
+    dut.i_link_up.value = link
+    random.seed(11)
+    for _ in range(12):
+        await settle(env, random.randint(50, 700))
+        port = random.randint(1, PORTS - 1)
+        link &= ~(1 << port)
+        dut.i_link_up.value = link
+        env.spenders -= {(port, P), (port, CPL)}
+        for c in (P, NP, CPL):
+            env.cr[port][c] = [0, 0]
+            env.heard[(port, c)] = list(INIT[port][c])
+            env.returned[(port, c)] = [0, 0]
+        env.departures = [item for item in env.departures if item[1] != port]
+        env.in_flight = [item for item in env.in_flight if item[1][0] != port]
+        queue = env.egr_q[0]
+        env.egr_q[0] = queue[:1] + [item for item in queue[1:] if item[0] != port]
+        # Down long enough for a return already offered to be taken and dropped
+        await settle(env, random.randint(12, 16))
+        link |= 1 << port
+        dut.i_link_up.value = link
+        env.spenders |= {(port, P), (port, CPL)}
+    await settle(env, 2000)
+    await ReadOnly()
+    grown = {(p, c): (env.cl(p, c)[0] - expected_limit(env, p, c)[0]) % HDR_MOD for p, c in GROWABLE}
+    for p, c in GROWABLE:
+        assert env.cl(p, c) == expected_limit(env, p, c, grown[(p, c)]), f"port {p} class {c}"
+        assert grown[(p, c)] <= 8, f"port {p} class {c} beyond its cap"
+    assert sum(grown.values()) <= POOL_STEPS, f"{sum(grown.values())} steps granted"
+    dut._log.info("steps after link flaps: %s", [grown[key] for key in GROWABLE])
+
+
+@cocotb.test()
 async def test_growth_needs_acknowledge(dut):
     """Growth follows what the partner has heard of: with no UpdateFC sent,
     a class grows once from its floor (heard in InitFC) and then waits."""
