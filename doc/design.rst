@@ -257,8 +257,8 @@ t+2   Limit visible on ``o_cl_*``, ``o_upd_req`` may rise (16-cycle spacing)
 ===== =====================================================================
 
 A returner can therefore transfer at most every second cycle, and a return
-waits at most 10 cycles for its pick. Two egress ports that finish TLPs of
-one source and class in the same cycle are both held and both counted, so
+is taken within 11 cycles of being offered. Two egress ports that finish TLPs
+of one source and class in the same cycle are both held and both counted, so
 no return is ever dropped. The whole switch returns at most one TLP per
 cycle, which is well above the rate the credit windows allow (together about
 0.5 headers per cycle over a 300-cycle loop). A return counts only when the
@@ -274,10 +274,10 @@ class is judged once every 288 cycles, classes 16 cycles apart, which covers
 the 240-cycle link loop and the UpdateFC spacing. The partner is stalled when
 its received header count has reached the snapshot, which means it spent
 everything of a limit it had heard of a whole loop earlier. A partner with
-credits to spare holds some back, and a class whose UpdateFC is still waiting
-is not judged. Header credits suffice for the test, because the floors of
-ports 1 to 4 carry 32 data credits per header, so data never runs out before
-headers. The growth rules are listed in the following table.
+credits to spare holds some back, and a class whose snapshot still waits for
+its acknowledge is not judged. Header credits suffice for the test, because
+the floors of ports 1 to 4 carry 32 data credits per header, so data never
+runs out before headers. The growth rules are listed in the following table.
 
 ========================== ===================================================
 Rule                       Value
@@ -311,7 +311,10 @@ gives 9. From the floor the window reaches the cap in four judgements, about
 floors and the pool, 4 + 11 = 15 headers, against about 17 needed to keep
 the upstream egress at 126 Gb/s with the longer loop of a shared egress, so
 they are designed to reach about 110 Gb/s together. The pool is granted in
-the order the classes stall, not evenly.
+the order the classes stall, not evenly. The rate run of the flow control unit
+tests measured 63.2 Gb/s for one port and 110.0 Gb/s for four (29.4, 29.4,
+36.6 and 14.7 Gb/s), against 24.3 and 104.5 Gb/s when growth was decided from
+the limit the core had reached.
 
 The completion window of port 0 is 17 headers and 544 data credits, two
 completions more than first planned. The loop of a 512-byte completion,
