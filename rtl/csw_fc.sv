@@ -243,9 +243,20 @@ module csw_fc
   logic [DCRED_W-1:0]                         sum_data;
   logic [LIM_N-1:0]                           bump;
 
+  // Class first, then port; a class field never holds 3
+  logic [PORTS-1:0][HCRED_W-1:0] port_hdr;
+  logic [PORTS-1:0][DCRED_W-1:0] port_data;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_read
+    assign port_hdr[p]  = stage_cls_r[1] ? cl_hdr_r[p][2]
+                        : (stage_cls_r[0] ? cl_hdr_r[p][1] : cl_hdr_r[p][0]);
+    assign port_data[p] = stage_cls_r[1] ? cl_data_r[p][2]
+                        : (stage_cls_r[0] ? cl_data_r[p][1] : cl_data_r[p][0]);
+  end
+
   assign stage_live = stage_valid_r && link_by_src[stage_port_r];
-  assign sum_hdr    = cl_hdr_r[stage_port_r][stage_cls_r] + HCRED_W'(stage_hdr_r);
-  assign sum_data   = cl_data_r[stage_port_r][stage_cls_r] + DCRED_W'(stage_data_r);
+  assign sum_hdr    = port_hdr[stage_port_r] + HCRED_W'(stage_hdr_r);
+  assign sum_data   = port_data[stage_port_r] + DCRED_W'(stage_data_r);
 
   for (genvar i = 0; i < LIM_N; i++) begin : g_cl
     localparam int P = i / NUM_CLS;

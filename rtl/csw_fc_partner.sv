@@ -52,6 +52,17 @@ module csw_fc_partner
 
   assign link_drop = link_up_r && !i_link_up;
 
+  // Class selects; a class field never holds 3
+  function automatic logic [HCRED_W-1:0] pick_hdr(input logic [1:0] cls,
+                                                  input logic [NUM_CLS-1:0][HCRED_W-1:0] value);
+    return cls[1] ? value[2] : (cls[0] ? value[1] : value[0]);
+  endfunction
+
+  function automatic logic [DCRED_W-1:0] pick_data(input logic [1:0] cls,
+                                                   input logic [NUM_CLS-1:0][DCRED_W-1:0] value);
+    return cls[1] ? value[2] : (cls[0] ? value[1] : value[0]);
+  endfunction
+
   // ===========================================================================
   // Consumption path
   // ===========================================================================
@@ -68,16 +79,17 @@ module csw_fc_partner
   logic [HCRED_W-1:0] cons_hdr_avail;
   logic [DCRED_W-1:0] cons_data_avail;
 
-  assign pfc_hdr_base   = i_pfc_hdr - hdr_used_r[i_pfc_cls];
-  assign pfc_data_base  = i_pfc_data - data_used_r[i_pfc_cls];
+  assign pfc_hdr_base   = i_pfc_hdr - pick_hdr(i_pfc_cls, hdr_used_r);
+  assign pfc_data_base  = i_pfc_data - pick_data(i_pfc_cls, data_used_r);
   assign pfc_same       = i_pfc_valid && (i_cons_cls == i_pfc_cls);
   assign pfc_hdr_after  = pfc_same && (i_pfc_init || !hdr_inf_r[i_pfc_cls]);
   assign pfc_data_after = pfc_same && (i_pfc_init || !data_inf_r[i_pfc_cls]);
 
-  assign cons_hdr_used   = hdr_used_r[i_cons_cls] + 1'b1;
-  assign cons_data_used  = data_used_r[i_cons_cls] + DCRED_W'(i_cons_data);
-  assign cons_hdr_avail  = (pfc_hdr_after ? pfc_hdr_base : hdr_avail_r[i_cons_cls]) - 1'b1;
-  assign cons_data_avail = (pfc_data_after ? pfc_data_base : data_avail_r[i_cons_cls])
+  assign cons_hdr_used   = pick_hdr(i_cons_cls, hdr_used_r) + 1'b1;
+  assign cons_data_used  = pick_data(i_cons_cls, data_used_r) + DCRED_W'(i_cons_data);
+  assign cons_hdr_avail  = (pfc_hdr_after ? pfc_hdr_base : pick_hdr(i_cons_cls, hdr_avail_r))
+                         - 1'b1;
+  assign cons_data_avail = (pfc_data_after ? pfc_data_base : pick_data(i_cons_cls, data_avail_r))
                          - DCRED_W'(i_cons_data);
 
   // ===========================================================================
