@@ -29,6 +29,8 @@ module csw_fc_partner
 
   // Available credits are kept in flops beside the consumed counts, so the
   // egress credit check starts from a register. The limit itself is implied.
+  // Only one class launches and one class is updated per cycle, so the
+  // counters share one consumption path and one limit path.
   logic [NUM_CLS-1:0]              hdr_inf_r;
   logic [NUM_CLS-1:0]              data_inf_r;
   logic [NUM_CLS-1:0][HCRED_W-1:0] hdr_used_r;
@@ -50,25 +52,55 @@ module csw_fc_partner
 
   assign link_drop = link_up_r && !i_link_up;
 
+  // Class selects; a class field never holds 3
+  function automatic logic [HCRED_W-1:0] pick_hdr(input logic [1:0] cls,
+                                                  input logic [NUM_CLS-1:0][HCRED_W-1:0] value);
+    return cls[1] ? value[2] : (cls[0] ? value[1] : value[0]);
+  endfunction
+
+  function automatic logic [DCRED_W-1:0] pick_data(input logic [1:0] cls,
+                                                   input logic [NUM_CLS-1:0][DCRED_W-1:0] value);
+    return cls[1] ? value[2] : (cls[0] ? value[1] : value[0]);
+  endfunction
+
+  // ===========================================================================
+  // Consumption path
+  // ===========================================================================
+  // The launch arrives late in the cycle, so the limit difference of an
+  // UpdateFC is formed from registers alone, and a launch of the same class in
+  // the same cycle is taken off it through the consumption subtractor.
+  logic               pfc_same;
+  logic               pfc_hdr_after;
+  logic               pfc_data_after;
+  logic [HCRED_W-1:0] pfc_hdr_base;
+  logic [DCRED_W-1:0] pfc_data_base;
+  logic [HCRED_W-1:0] cons_hdr_used;
+  logic [DCRED_W-1:0] cons_data_used;
+  logic [HCRED_W-1:0] cons_hdr_avail;
+  logic [DCRED_W-1:0] cons_data_avail;
+
+  assign pfc_hdr_base   = i_pfc_hdr - pick_hdr(i_pfc_cls, hdr_used_r);
+  assign pfc_data_base  = i_pfc_data - pick_data(i_pfc_cls, data_used_r);
+  assign pfc_same       = i_pfc_valid && (i_cons_cls == i_pfc_cls);
+  assign pfc_hdr_after  = pfc_same && (i_pfc_init || !hdr_inf_r[i_pfc_cls]);
+  assign pfc_data_after = pfc_same && (i_pfc_init || !data_inf_r[i_pfc_cls]);
+
+  assign cons_hdr_used   = pick_hdr(i_cons_cls, hdr_used_r) + 1'b1;
+  assign cons_data_used  = pick_data(i_cons_cls, data_used_r) + DCRED_W'(i_cons_data);
+  assign cons_hdr_avail  = (pfc_hdr_after ? pfc_hdr_base : pick_hdr(i_cons_cls, hdr_avail_r))
+                         - 1'b1;
+  assign cons_data_avail = (pfc_data_after ? pfc_data_base : pick_data(i_cons_cls, data_avail_r))
+                         - DCRED_W'(i_cons_data);
+
+  // ===========================================================================
+  // Counters per class
+  // ===========================================================================
   for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
-    logic               pfc_hit;
-    logic               pfc_hdr_set;
-    logic               pfc_data_set;
-    logic               cons_hit;
-    logic [HCRED_W-1:0] hdr_cons;
-    logic [DCRED_W-1:0] data_cons;
-    logic [HCRED_W-1:0] hdr_used_nxt;
-    logic [DCRED_W-1:0] data_used_nxt;
+    logic pfc_hit;
+    logic cons_hit;
 
-    assign pfc_hit      = i_pfc_valid && (i_pfc_cls == 2'(c));
-    assign pfc_hdr_set  = pfc_hit && (i_pfc_init || !hdr_inf_r[c]);
-    assign pfc_data_set = pfc_hit && (i_pfc_init || !data_inf_r[c]);
-    assign cons_hit     = i_cons_valid && (i_cons_cls == 2'(c));
-    assign hdr_cons     = cons_hit ? HCRED_W'(1) : '0;
-    assign data_cons    = cons_hit ? DCRED_W'(i_cons_data) : '0;
-
-    assign hdr_used_nxt  = hdr_used_r[c] + hdr_cons;
-    assign data_used_nxt = data_used_r[c] + data_cons;
+    assign pfc_hit  = i_pfc_valid && (i_pfc_cls == 2'(c));
+    assign cons_hit = i_cons_valid && (i_cons_cls == 2'(c));
 
     // Infinite flags
     always_ff @(posedge i_clk) begin
@@ -81,18 +113,35 @@ module csw_fc_partner
       end
     end
 
-    // Consumed and available
+    // Consumed
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || link_drop) begin
-        hdr_used_r[c]   <= '0;
-        data_used_r[c]  <= '0;
-        hdr_avail_r[c]  <= '0;
+        hdr_used_r[c]  <= '0;
+        data_used_r[c] <= '0;
+      end else if (cons_hit) begin
+        hdr_used_r[c]  <= cons_hdr_used;
+        data_used_r[c] <= cons_data_used;
+      end
+    end
+
+    // Available; an infinite counter ignores UpdateFC values
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || link_drop) begin
+        hdr_avail_r[c] <= '0;
+      end else if (cons_hit) begin
+        hdr_avail_r[c] <= cons_hdr_avail;
+      end else if (pfc_hit && (i_pfc_init || !hdr_inf_r[c])) begin
+        hdr_avail_r[c] <= pfc_hdr_base;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || link_drop) begin
         data_avail_r[c] <= '0;
-      end else begin
-        hdr_used_r[c]   <= hdr_used_nxt;
-        data_used_r[c]  <= data_used_nxt;
-        hdr_avail_r[c]  <= pfc_hdr_set  ? i_pfc_hdr - hdr_used_nxt   : hdr_avail_r[c] - hdr_cons;
-        data_avail_r[c] <= pfc_data_set ? i_pfc_data - data_used_nxt : data_avail_r[c] - data_cons;
+      end else if (cons_hit) begin
+        data_avail_r[c] <= cons_data_avail;
+      end else if (pfc_hit && (i_pfc_init || !data_inf_r[c])) begin
+        data_avail_r[c] <= pfc_data_base;
       end
     end
   end
