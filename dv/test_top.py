@@ -38,6 +38,8 @@ MODULE_COST = {
     "test_errors":  70,
     "test_posted":  60,
     "test_reset":   40,
+    "test_dma_writes": 60,
+    "test_restructure": 120,
 }
 
 # Small output files and -O1 keep the C++ build parallel and short, because the

@@ -1,0 +1,410 @@
+# =============================================================================
+# test_restructure.py : store, queue and return cases of the restructure
+# =============================================================================
+
+import random
+
+import cocotb
+
+from model import tlp_build as build
+from model.harness import check_credits, expect_outcome, inject
+from tb.bench import HOST_BASE, raw_bench, requester
+from tb.pcie import mem_read, mem_window, mem_write
+from tb.starve import Completer, CreditHold, Feeder, Pump, Requester, WriteStream, tap_rx
+from tb.stream import CLS_NP, CLS_P
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+STORE_CELLS     = 1024
+CELL_BYTES      = 32
+DN_BEAT_BYTES   = 16
+DOWN            = (1, 2, 3, 4)
+HOST_SPAN       = 0x4_0000
+LATENCY_LIMIT   = 10
+
+# AR-01
+HELD_PORT       = 2
+PARTNER_HEADERS = 32                             # posted InitFC of the link model
+HOLD_MIN        = 3_000
+HOLD_MAX        = 20_000
+RECYCLE_CELLS   = 3 * STORE_CELLS // 2
+
+# AR-03
+PAIR_WINDOW     = 30_000
+PAIR_BYTES      = 256
+PAIR_BACKLOG    = 8
+POSTED_HEADERS  = 29                             # port 0 posted window
+
+# AR-04
+CUT_ROUNDS_MAX  = 60
+CUT_BEATS       = (4, 5, 6, 7, 8)                # 2 to 4 cells of a 17-cell write
+SHORT_PAYLOADS  = (40, 64, 100, 176, 232)        # bytes sent under a Length of 128 dwords
+QUIET_LIMIT     = 20_000
+DOWN_INITFC     = [(1, 32), (4, 2), (1, 32)]     # interface specification, section 4.1
+
+
+def cells(data: bytes) -> int:
+    return (len(data) + CELL_BYTES - 1) // CELL_BYTES
+
+
+def window_of(port: int) -> int:
+    return mem_window(port)[0] + 0x1_0000
+
+
+def host_of(port: int) -> int:
+    return HOST_BASE + port * 0x10_0000
+
+
+def payload(seed: int, size: int) -> bytes:
+    return bytes((seed * 31 + index * 7) & 0xFF for index in range(size))
+
+
+class CellCount:
+    """Cells taken by every TLP the core accepts, the store's turnover."""
+
+    def __init__(self, env):
+        self.total = 0
+        for port in range(5):
+            tap_rx(env, port, self._accepted)
+
+    def _accepted(self, data: bytes):
+        self.total += cells(data)
+
+
+# -----------------------------------------------------------------------------
+# AR-01: a list starved for longer than the store takes to recycle
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_ar01_starved_list_past_recycle(dut):
+    """Port 2's posted credits held while more than the whole store passes, then released."""
+    env = await raw_bench(dut, watchdog=HOLD_MAX + 120_000)
+    pump = Pump(env)
+    feeders = [pump.add(Feeder(env, port)) for port in range(5)]
+    turnover = CellCount(env)
+
+    # Root complex answers endpoint reads, endpoint 2 answers root reads
+    pump.add(Completer(env, 0, requester(0), chunk=128, latency=80, send=feeders[0].send))
+    pump.add(Completer(env, 2, requester(2), chunk=64, latency=40, send=feeders[2].send))
+
+    # Writes from port 0 to ports 1, 3 and 4, and their endpoints reading host
+    background = WriteStream(feeders[0].send, requester(0), [window_of(port) for port in (1, 3, 4)], size=256)
+    background.backlog = lambda: len(feeders[0].queues[CLS_P]) < 3
+    pump.add(background)
+    readers = []
+    for port in (1, 3, 4):
+        reader = Requester(env, port, requester(port), send=feeders[port].send, tags=8)
+        addresses = (host_of(port) + (index * 256) % HOST_SPAN for index in range(10**9))
+        reader.stream(addresses, 256, backlog=lambda feeder=feeders[port]: len(feeder.queues[CLS_NP]) < 2)
+        readers.append(pump.add(reader))
+    await env.cycles(1000)
+
+    # Spend the partner's posted headers with its returns held
+    hold = CreditHold(env, HELD_PORT, CLS_P)
+    hold.start()
+    for index in range(PARTNER_HEADERS):
+        feeders[0].send(mem_write(window_of(HELD_PORT) + 0x40 * index, payload(index, 64), requester(0), tag=index))
+    await env.wait_until(lambda: hold.available() is not None and hold.available()[0] == 0, 10_000,
+                         f"port {HELD_PORT} posted partner headers to run out")
+    launched = hold.launched()
+
+    # Writes of every size from four sources queue behind the held class
+    stuck = [(0, 512), (0, 256), (0, 4), (1, 256), (0, 128), (3, 508), (0, 508), (4, 64), (0, 64), (0, 260)]
+    for index, (port, size) in enumerate(stuck):
+        address = window_of(HELD_PORT) + 0x2000 + index * 0x200
+        feeders[port].send(mem_write(address, payload(0x40 + index, size), requester(port), tag=0x80 + index))
+
+    # A root read and completions for endpoint 2 stamped behind them
+    root_reader = Requester(env, 0, requester(0), send=feeders[0].send, tags=4)
+    root_reader.stream([(window_of(HELD_PORT) + 0x8000 + 0x100 * index, 64) for index in range(4)])
+    pump.add(root_reader)
+    held_reader = Requester(env, HELD_PORT, requester(HELD_PORT), send=feeders[HELD_PORT].send, tags=4)
+    held_reader.stream([(host_of(HELD_PORT) + 0x200 * index, 128) for index in range(6)])
+    pump.add(held_reader)
+
+    def queued_posted() -> int:
+        return sum(1 for expect in env.model.pending[HELD_PORT] if expect.cls == CLS_P)
+
+    await env.wait_until(lambda: queued_posted() >= len(stuck), 10_000, f"the writes to queue for port {HELD_PORT}")
+
+    # Hold until more than the whole store has been recycled around the waiting heads
+    start_cycle = env.cycle
+    start_cells = turnover.total
+    while env.cycle - start_cycle < HOLD_MIN or turnover.total - start_cells < RECYCLE_CELLS:
+        if env.cycle - start_cycle > HOLD_MAX:
+            break
+        await env.cycles(100)
+    recycled = turnover.total - start_cells
+    held_cycles = env.cycle - start_cycle
+    waiting = queued_posted()
+    overrun = (hold.launched() - launched) % 256
+    dut._log.info(f"ar01: held port {HELD_PORT} posted for {held_cycles} cycles while {recycled} cells passed, "
+                  f"{waiting} posted TLPs waiting, {overrun} sent without a partner header")
+
+    # Release and deliver everything
+    hold.release()
+    background.running = False
+    for reader in readers:
+        reader.stop()
+
+    def quiet() -> bool:
+        return (all(feeder.pending() == 0 for feeder in feeders)
+                and all(reader.idle() for reader in readers + [root_reader, held_reader])
+                and root_reader.plan is None and held_reader.plan is None)
+
+    await env.wait_until(quiet, 60_000, "the feeders and requesters to finish")
+    await env.drain(limit=60_000)
+    await env.cycles(300)
+    env.finish()
+    check_credits(env)
+    assert recycled > STORE_CELLS, f"only {recycled} cells passed while port {HELD_PORT} was held"
+    assert waiting >= len(stuck), f"only {waiting} posted TLPs were waiting for port {HELD_PORT}"
+    assert overrun == 0, f"{overrun} posted TLPs sent on port {HELD_PORT} without partner credits"
+    assert root_reader.completed == 4 and held_reader.completed == 6, "reads behind the held writes not completed"
+
+
+# -----------------------------------------------------------------------------
+# AR-03: two posted returns to port 0 in one cycle
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_ar03_paired_returns(dut):
+    """Equal writes from port 0 to ports 1 and 2 at the upstream rate, ending together often."""
+    env = await raw_bench(dut, watchdog=PAIR_WINDOW + 60_000)
+    source = env.ports[0].source
+    ends = {1: [], 2: []}
+    accepts = {1: [], 2: []}
+    for port in (1, 2):
+        sink = env.ports[port].sink
+        earlier = sink.on_tlp
+
+        def chained(tlp, port=port, earlier=earlier):
+            earlier(tlp)
+            ends[port].append(tlp.last_beat)
+        sink.on_tlp = chained
+
+    # Each pair goes to both ports in a random order, so the two egress phases wander
+    order = []
+    issued = 0
+
+    def top_up():
+        nonlocal issued
+        while len(source.queue) < PAIR_BACKLOG:
+            if not order:
+                order.extend(random.choice(((1, 2), (2, 1))))
+            port = order.pop(0)
+            address = mem_window(port)[0] + (issued * PAIR_BYTES) % 0x8_0000
+            env.send(0, mem_write(address, payload(issued, PAIR_BYTES), requester(0), tag=issued & 0xFF),
+                     on_accept=lambda offer, port=port: accepts[port].append(offer.accepted))
+            issued += 1
+
+    top_up()
+    start_cycle = env.cycle
+    start_stalls = source.credit_stalls
+    start_ready = source.ready_stalls
+    start_tlps = source.accepted_tlps
+    stall_cycles = []
+    deepest = 0
+    while env.cycle - start_cycle < PAIR_WINDOW:
+        top_up()
+        stalled = source.credit_stalls
+        await env.cycles(1)
+        if source.credit_stalls != stalled:
+            stall_cycles.append(env.cycle)
+        deepest = max(deepest, len(env.model.pending[1]) + len(env.model.pending[2]))
+    stalls = source.credit_stalls - start_stalls
+    ready_low = source.ready_stalls - start_ready
+    tlps = source.accepted_tlps - start_tlps
+    source.queue.clear()
+
+    await env.drain(limit=30_000)
+    together = len(set(ends[1]) & set(ends[2]))
+    adjacent = sum(1 for cycle in set(ends[1]) if cycle + 1 in ends[2] or cycle - 1 in ends[2])
+    transit = [end - accept for port in (1, 2) for accept, end in zip(accepts[port], ends[port])]
+    verdict = "PASS" if stalls == 0 else "FAIL"
+    dut._log.info(f"TARGET ar03_posted_stall cycles={stalls} limit=0 {verdict} tlps={tlps} "
+                  f"same_cycle_ends={together} adjacent_ends={adjacent} rx_ready_low_cycles={ready_low}")
+    dut._log.info(f"ar03: stall cycles after the start {[cycle - start_cycle for cycle in stall_cycles]}, "
+                  f"at most {deepest} writes queued for ports 1 and 2, last ingress beat to last egress beat "
+                  f"mean {sum(transit) / max(1, len(transit)):.1f} max {max(transit, default=0)} cycles")
+    await env.cycles(300)
+    env.finish()
+    check_credits(env)
+    assert together > POSTED_HEADERS, (f"ports 1 and 2 ended a write in the same cycle only {together} times, "
+                                       f"fewer than the {POSTED_HEADERS} posted headers of port 0")
+    assert stalls == 0, f"port 0 partner lacked posted credits in {stalls} cycles"
+
+
+# -----------------------------------------------------------------------------
+# AR-04: TLPs cut by link-down and payloads shorter than Length
+# -----------------------------------------------------------------------------
+class Background:
+    """Writes from port 0 to the other downstream ports and from them upstream."""
+
+    def __init__(self, env):
+        self.env = env
+        self.excluded = None
+        self.running = True
+        self.count = 0
+        self.due = [0] * 5
+
+    def _send(self, port: int, address: int, size: int, cycle: int, period: int):
+        self.env.send(port, mem_write(address, payload(self.count, size), requester(port), tag=self.count & 0xFF))
+        self.count += 1
+        self.due[port] = cycle + period
+
+    def tick(self, cycle: int):
+        if not self.running:
+            return
+        active = [port for port in DOWN if port != self.excluded and self.env.ports[port].up]
+        if not active:
+            return
+        if cycle >= self.due[0] and len(self.env.ports[0].source.queue) < 2:
+            target = active[self.count % len(active)]
+            address = mem_window(target)[0] + (self.count * 256) % HOST_SPAN
+            self._send(0, address, 256, cycle, 16)
+        for port in active:
+            if cycle >= self.due[port] and len(self.env.ports[port].source.queue) < 2:
+                address = host_of(port) + (self.count * 128) % HOST_SPAN
+                self._send(port, address, 128, cycle, 32)
+
+
+def port_quiet(env, port: int) -> bool:
+    """Nothing to or from the port is in the switch or on its streams."""
+    agent = env.ports[port]
+    return (not env.model.pending[port]
+            and all(held == [0, 0] for held in env.model.outstanding[port])
+            and agent.source.idle() and agent.sink.parts is None)
+
+
+def cut_after(env, port: int, offer, beats: int) -> dict:
+    """Drop the port's link once the core has taken a number of beats of one TLP."""
+    agent = env.ports[port]
+    source = agent.source
+    original = source.sample
+    state = {"cycle": -1, "beats": 0}
+
+    def sample(cycle: int):
+        original(cycle)
+        if state["cycle"] < 0 and source.current is offer and source.beat >= beats:
+            state["cycle"] = cycle
+            state["beats"] = source.beat
+            agent.link.hold_down = True
+            del source.sample
+    source.sample = sample
+    return state
+
+
+@cocotb.test()
+async def test_ar04_cut_and_short_tlps(dut):
+    """Writes cut by link-down after 2 to 4 cells on every downstream port, and short payloads."""
+    env = await raw_bench(dut, watchdog=400_000)
+    pump = Pump(env)
+    background = pump.add(Background(env))
+    turnover = CellCount(env)
+    cut_cells = 0
+    partial_cells = 0
+    cuts = 0
+    beats_seen = {}
+
+    # Until the cut and short TLPs alone have taken more cells than the store holds
+    for round_index in range(CUT_ROUNDS_MAX):
+        if cut_cells > STORE_CELLS:
+            break
+        for port in DOWN:
+            background.excluded = port
+            await env.wait_until(lambda: port_quiet(env, port), QUIET_LIMIT, f"port {port} to go quiet")
+            await env.cycles(40)
+
+            # A 17-cell write cut after a few cells
+            beats = CUT_BEATS[(round_index * len(DOWN) + port) % len(CUT_BEATS)]
+            address = host_of(port) + 0x3_0000 + cuts * 0x200
+            victim = mem_write(address, payload(0xC0 + cuts, 512), requester(port), tag=0xC0 + cuts)
+            offer = env.send(port, victim)
+            state = cut_after(env, port, offer, beats)
+            await env.wait_until(lambda: not env.ports[port].up, 2000, f"port {port} link to drop")
+            partial = (state["beats"] * DN_BEAT_BYTES + CELL_BYTES - 1) // CELL_BYTES
+            partial_cells += partial
+            cut_cells += partial
+            beats_seen[state["beats"]] = beats_seen.get(state["beats"], 0) + 1
+            cuts += 1
+            await env.cycles(random.randint(20, 80))
+            env.ports[port].link.hold_down = False
+            await env.wait_link_up([port])
+            initial = [tuple(values) for values in env.ports[port].link.core_initial]
+            assert initial == DOWN_INITFC, (f"port {port} advertised {initial} in InitFC after link-down "
+                                            f"in cycle {state['cycle']}, expected {DOWN_INITFC}")
+
+            # A write whose payload stops short of its Length
+            size = SHORT_PAYLOADS[(round_index + port) % len(SHORT_PAYLOADS)]
+            short = build.set_length(mem_write(host_of(port) + 0x3_8000, payload(size, size), requester(port),
+                                               tag=0xE0 + cuts), 128)
+            outcome = await inject(env, port, short)
+            expect_outcome(outcome, "drop", "malformed", what=f"short payload on port {port}")
+            cut_cells += cells(short)
+
+            # The port carries traffic both ways again
+            peer = DOWN[port % len(DOWN)]
+            env.send(port, mem_write(address, payload(cuts, 512), requester(port), tag=0xA0 + cuts))
+            env.send(port, mem_write(mem_window(peer)[0] + 0x4_0000 + cuts * 0x100, payload(cuts, 200),
+                                     requester(port), tag=0xB0 + cuts))
+            for index in range(2):
+                env.send(0, mem_write(mem_window(port)[0] + 0x5_0000 + ((cuts * 2 + index) * 0x200) % HOST_SPAN,
+                                      payload(cuts + index, 508), requester(0), tag=0x90 + index))
+            await env.wait_until(lambda: port_quiet(env, port), QUIET_LIMIT, f"port {port} traffic to leave")
+
+    background.running = False
+    await env.drain(limit=40_000)
+    await env.cycles(300)
+    env.finish()
+    check_credits(env)
+    total = turnover.total + partial_cells
+    dut._log.info(f"ar04: {cuts} writes cut by link-down (cuts by beats taken {dict(sorted(beats_seen.items()))}), "
+                  f"{cuts} short payloads, {cut_cells} cells in cut and short TLPs, "
+                  f"{total} cells through the store")
+    malformed = sum(env.model.counters["malformed"])
+    assert malformed == cuts, f"the model counted {malformed} malformed TLPs for {cuts} short payloads"
+    assert cut_cells > STORE_CELLS, f"only {cut_cells} cells in cut and short TLPs"
+
+
+# -----------------------------------------------------------------------------
+# Idle latency on the paths test_targets leaves out
+# -----------------------------------------------------------------------------
+async def one_latency(env, port_in: int, port_out: int, tlp: bytes) -> int:
+    sink = env.ports[port_out].sink
+    before = len(sink.received)
+    offer = env.send(port_in, tlp)
+    await env.wait_until(lambda: len(sink.received) > before, 2000, f"the TLP from port {port_in} to leave")
+    await env.drain(limit=2000)
+    return sink.received[before].first_valid - offer.accepted
+
+
+@cocotb.test()
+async def test_idle_latency_more_paths(dut):
+    """Peer writes of many beats, reads both ways and completions of one and many beats."""
+    env = await raw_bench(dut)
+    cases = (
+        ("latency_peer_multibeat", 2, 3,
+         lambda tag: mem_write(mem_window(3)[0] + 0x100, payload(tag, 256), requester(2), tag)),
+        ("latency_read_down_1beat", 0, 1,
+         lambda tag: mem_read(mem_window(1)[0] + 0x100, 64, requester(0), tag)),
+        ("latency_read_up_1beat", 3, 0,
+         lambda tag: mem_read(HOST_BASE + 0x100, 64, requester(3), tag)),
+        ("latency_cpl_down_1beat", 0, 2,
+         lambda tag: build.completion(requester(2), requester(0), tag, payload(tag, 4))),
+        ("latency_cpl_down_multibeat", 0, 4,
+         lambda tag: build.completion(requester(4), requester(0), tag, payload(tag, 256))),
+        ("latency_cpl_up_multibeat", 1, 0,
+         lambda tag: build.completion(requester(0), requester(1), tag, payload(tag, 256))),
+    )
+    failures = []
+    for name, port_in, port_out, make in cases:
+        worst = 0
+        for tag in range(4):
+            worst = max(worst, await one_latency(env, port_in, port_out, make(tag)))
+            await env.cycles(30)
+        verdict = "PASS" if worst <= LATENCY_LIMIT else "FAIL"
+        dut._log.info(f"TARGET {name} cycles={worst} limit={LATENCY_LIMIT} {verdict}")
+        if worst > LATENCY_LIMIT:
+            failures.append(f"{name} {worst} cycles")
+    env.finish()
+    assert not failures, "idle latency above the limit: " + ", ".join(failures)
