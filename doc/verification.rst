@@ -93,6 +93,15 @@ Module                   Contents
                          downstream port while completions flow upstream, non-posted,
                          completions downstream and upstream), the other classes'
                          rates reported, then drained and checked
+``test_dma_writes``      512-byte writes upstream at the link rate from the endpoint
+                         behind port 1 alone, then from all four endpoints sharing the
+                         upstream link
+``test_restructure``     Port 2's posted credits held while more than the whole store is
+                         recycled, then released. Writes from port 0 to ports 1 and 2
+                         ending in the same cycle. Writes cut by link-down after 2 to 4
+                         cells and payloads shorter than their Length, on every
+                         downstream port. Idle latency of the peer, read and completion
+                         paths
 ======================== ===============================================================
 
 4. Targets
@@ -105,12 +114,54 @@ a core that lowers ``rx_ready`` stalls the link as surely as one that
 withholds credits. Idle latency is measured from the cycle of a TLP's last
 ingress beat to its first ``tx_valid``.
 
+The DMA write tests measure the rate over cycles 3,000 to 23,000 of the
+load, after a dozen credit loops, and count the framing of 8 bytes per TLP as
+the link models do. These figures and their limits are listed in the
+following table.
+
+================================ ============================================ =========
+Test                             Figure                                       Limit
+================================ ============================================ =========
+``test_dma_write_one_port``      Rate of port 1's writes, share of its link   95%
+``test_dma_write_four_ports``    Upstream rate of all writes, share of the    95%
+                                 upstream link
+``test_dma_write_four_ports``    Each port's rate, share of a quarter of the  80%
+                                 measured total
+``test_ar03_paired_returns``     Cycles in which port 0's partner had a write 0
+                                 ready but no posted credit, in 30,000 cycles
+``test_idle_latency_more_paths`` Idle latency of every path it measures       10 cycles
+================================ ============================================ =========
+
 5. Review Findings
 ==================
 
 Each finding of the design review record has the test or run named there.
 The findings whose part is not built yet are covered by the planned tests of
-section 7.
+section 7. The findings of the area and timing restructure are covered as the
+following table shows.
+
+===== ======================================= ==============================================
+ID    Test                                    Stimulus and check
+===== ======================================= ==============================================
+AR-01 ``test_ar01_starved_list_past_recycle`` Ten posted TLPs of 4 to 512 bytes from four
+                                              sources, a root read and completions wait for
+                                              port 2 while at least 3,000 cycles and 1,536
+                                              cells of other traffic pass. Content, order
+                                              and every window checked after release
+AR-02 ``test_target_idle_latency``,           One-beat and many-beat TLPs of every class
+      ``test_idle_latency_more_paths``        downstream, upstream and peer to peer, paired
+                                              and unpaired ports, at most 10 cycles
+AR-03 ``test_ar03_paired_returns``            256-byte writes from port 0 at 126 Gb/s to
+                                              ports 1 and 2 in pairs of random order, more
+                                              than 29 same-cycle ends. No posted credit
+                                              stall of port 0, and port 0's window whole
+AR-04 ``test_ar04_cut_and_short_tlps``        512-byte writes cut by link-down after 4 to 8
+                                              beats and writes whose payload stops short of
+                                              a Length of 128 dwords, on every downstream
+                                              port in turn until these TLPs have taken more
+                                              than 1,024 cells. InitFC after each link-up,
+                                              content and windows checked
+===== ======================================= ==============================================
 
 6. Mutants
 ==========

@@ -7,7 +7,7 @@ import random
 import cocotb
 
 from model import tlp_build as build
-from model.harness import check_credits, expect_outcome, inject
+from model.harness import check_credits, expect_outcome, inject, read_limits
 from tb.bench import HOST_BASE, raw_bench, requester
 from tb.pcie import mem_read, mem_window, mem_write
 from tb.starve import Completer, CreditHold, Feeder, Pump, Requester, WriteStream, tap_rx
@@ -217,6 +217,9 @@ async def test_ar03_paired_returns(dut):
     source.queue.clear()
 
     await env.drain(limit=30_000)
+    limit_hdr, limit_data = read_limits(env, 0)[CLS_P]
+    used_hdr, used_data = env.model.consumed[0][CLS_P]
+    window = ((limit_hdr - used_hdr) % 256, (limit_data - used_data) % 4096)
     together = len(set(ends[1]) & set(ends[2]))
     adjacent = sum(1 for cycle in set(ends[1]) if cycle + 1 in ends[2] or cycle - 1 in ends[2])
     transit = [end - accept for port in (1, 2) for accept, end in zip(accepts[port], ends[port])]
@@ -225,7 +228,8 @@ async def test_ar03_paired_returns(dut):
                   f"same_cycle_ends={together} adjacent_ends={adjacent} rx_ready_low_cycles={ready_low}")
     dut._log.info(f"ar03: stall cycles after the start {[cycle - start_cycle for cycle in stall_cycles]}, "
                   f"at most {deepest} writes queued for ports 1 and 2, last ingress beat to last egress beat "
-                  f"mean {sum(transit) / max(1, len(transit)):.1f} max {max(transit, default=0)} cycles")
+                  f"mean {sum(transit) / max(1, len(transit)):.1f} max {max(transit, default=0)} cycles, "
+                  f"port 0 posted window {window[0]}/{window[1]} after the drain")
     await env.cycles(300)
     env.finish()
     check_credits(env)
@@ -385,6 +389,10 @@ async def test_idle_latency_more_paths(dut):
     cases = (
         ("latency_peer_multibeat", 2, 3,
          lambda tag: mem_write(mem_window(3)[0] + 0x100, payload(tag, 256), requester(2), tag)),
+        ("latency_peer_pair_multibeat", 1, 2,
+         lambda tag: mem_write(mem_window(2)[0] + 0x100, payload(tag, 256), requester(1), tag)),
+        ("latency_peer_pair_1beat", 4, 3,
+         lambda tag: mem_write(mem_window(3)[0] + 0x200, payload(tag, 4), requester(4), tag)),
         ("latency_read_down_1beat", 0, 1,
          lambda tag: mem_read(mem_window(1)[0] + 0x100, 64, requester(0), tag)),
         ("latency_read_up_1beat", 3, 0,
