@@ -16,32 +16,33 @@ from tb.stream import CLS_NP, CLS_P
 # -----------------------------------------------------------------------------
 # Settings
 # -----------------------------------------------------------------------------
-STORE_CELLS     = 1024
-CELL_BYTES      = 32
-DN_BEAT_BYTES   = 16
-DOWN            = (1, 2, 3, 4)
-HOST_SPAN       = 0x4_0000
-LATENCY_LIMIT   = 10
+STORE_CELLS      = 1024
+CELL_BYTES       = 32
+DN_BEAT_BYTES    = 16
+DOWN             = (1, 2, 3, 4)
+HOST_SPAN        = 0x4_0000
+LATENCY_LIMIT    = 10
 
 # AR-01
-HELD_PORT       = 2
-PARTNER_HEADERS = 32                             # posted InitFC of the link model
-HOLD_MIN        = 3_000
-HOLD_MAX        = 20_000
-RECYCLE_CELLS   = 3 * STORE_CELLS // 2
+HELD_PORT        = 2
+PARTNER_HEADERS  = 32                            # posted InitFC of the link model
+HOLD_MIN         = 3_000
+HOLD_MAX         = 20_000
+RECYCLE_CELLS    = 3 * STORE_CELLS // 2
 
 # AR-03
-PAIR_WINDOW     = 30_000
-PAIR_BYTES      = 256
-PAIR_BACKLOG    = 8
-POSTED_HEADERS  = 29                             # port 0 posted window
+PAIR_WINDOW      = 30_000
+PAIR_DROP_EVERY  = 16
+PAIR_BYTES       = 256
+PAIR_BACKLOG     = 8
+POSTED_HEADERS   = 29                            # port 0 posted window
 
 # AR-04
-CUT_ROUNDS_MAX  = 60
-CUT_BEATS       = (4, 5, 6, 7, 8)                # 2 to 4 cells of a 17-cell write
-SHORT_PAYLOADS  = (40, 64, 100, 176, 232)        # bytes sent under a Length of 128 dwords
-QUIET_LIMIT     = 20_000
-DOWN_INITFC     = [(1, 32), (4, 2), (1, 32)]     # interface specification, section 4.1
+CUT_ROUNDS_MAX   = 60
+CUT_BEATS        = (4, 5, 6, 7, 8)               # 2 to 4 cells of a 17-cell write
+SHORT_PAYLOADS   = (40, 64, 100, 176, 232)       # bytes sent under a Length of 128 dwords
+QUIET_LIMIT      = 20_000
+DOWN_INITFC      = [(1, 32), (4, 2), (1, 32)]    # InitFC of ports 1 to 4
 
 
 def cells(data: bytes) -> int:
@@ -166,10 +167,8 @@ async def test_ar01_starved_list_past_recycle(dut):
 # -----------------------------------------------------------------------------
 # AR-03: two posted returns to port 0 in one cycle
 # -----------------------------------------------------------------------------
-@cocotb.test()
-async def test_ar03_paired_returns(dut):
-    """Equal writes from port 0 to ports 1 and 2 at the upstream rate, ending together often."""
-    env = await raw_bench(dut, watchdog=PAIR_WINDOW + 60_000)
+async def paired_returns(dut, env, name: str, cycles: int, drop_every: int = 0):
+    """Equal writes from port 0 to ports 1 and 2 at the upstream rate, optionally with unroutable ones mixed in."""
     source = env.ports[0].source
     ends = {1: [], 2: []}
     accepts = {1: [], 2: []}
@@ -182,6 +181,35 @@ async def test_ar03_paired_returns(dut):
             ends[port].append(tlp.last_beat)
         sink.on_tlp = chained
 
+    # Posted headers returned to port 0, as the model releases them and as the core's limit shows them
+    expected_returns = []
+    seen_returns = []
+    model = env.model
+    release = model._release
+
+    def counted_release(credit):
+        release(credit)
+        if credit[0] == 0 and credit[1] == CLS_P:
+            expected_returns.extend([env.cycle] * credit[2])
+    model._release = counted_release
+    limit_probe = env.ports[0].link.limits[CLS_P][0]
+    last_limit = limit_probe.read()
+    partner_view = env.ports[0].link.core_view[CLS_P]
+    last_view = partner_view.hdr_limit
+    heard = []
+    starts = []
+
+    # Returns in the core's limit, and in the limit the partner has heard of by UpdateFC
+    class LimitWatch:
+        def tick(self, cycle: int):
+            nonlocal last_limit, last_view
+            limit = limit_probe.read()
+            seen_returns.extend([cycle] * ((limit - last_limit) % 256))
+            last_limit = limit
+            heard.extend([cycle] * ((partner_view.hdr_limit - last_view) % 256))
+            last_view = partner_view.hdr_limit
+    Pump(env).add(LimitWatch())
+
     # Each pair goes to both ports in a random order, so the two egress phases wander
     order = []
     issued = 0
@@ -189,12 +217,20 @@ async def test_ar03_paired_returns(dut):
     def top_up():
         nonlocal issued
         while len(source.queue) < PAIR_BACKLOG:
+            data = payload(issued, PAIR_BYTES)
+            tag = issued & 0xFF
+            if drop_every and issued % drop_every == drop_every - 1:
+                env.send(0, mem_write(HOST_BASE + (issued * PAIR_BYTES) % HOST_SPAN, data, requester(0), tag=tag),
+                         on_accept=lambda offer: starts.append(offer.start))
+                issued += 1
+                continue
             if not order:
                 order.extend(random.choice(((1, 2), (2, 1))))
             port = order.pop(0)
             address = mem_window(port)[0] + (issued * PAIR_BYTES) % 0x8_0000
-            env.send(0, mem_write(address, payload(issued, PAIR_BYTES), requester(0), tag=issued & 0xFF),
-                     on_accept=lambda offer, port=port: accepts[port].append(offer.accepted))
+            env.send(0, mem_write(address, data, requester(0), tag=tag),
+                     on_accept=lambda offer, port=port: (accepts[port].append(offer.accepted),
+                                                         starts.append(offer.start)))
             issued += 1
 
     top_up()
@@ -204,7 +240,7 @@ async def test_ar03_paired_returns(dut):
     start_tlps = source.accepted_tlps
     stall_cycles = []
     deepest = 0
-    while env.cycle - start_cycle < PAIR_WINDOW:
+    while env.cycle - start_cycle < cycles:
         top_up()
         stalled = source.credit_stalls
         await env.cycles(1)
@@ -215,27 +251,58 @@ async def test_ar03_paired_returns(dut):
     ready_low = source.ready_stalls - start_ready
     tlps = source.accepted_tlps - start_tlps
     source.queue.clear()
+    together = len(set(ends[1]) & set(ends[2]))
+    adjacent = sum(1 for cycle in set(ends[1]) if cycle + 1 in ends[2] or cycle - 1 in ends[2])
+    dropped = env.model.counters["ur_posted"][0]
+    verdict = "PASS" if stalls == 0 else "FAIL"
+    dut._log.info(f"TARGET {name} cycles={stalls} limit=0 {verdict} tlps={tlps} dropped={dropped} "
+                  f"same_cycle_ends={together} adjacent_ends={adjacent} rx_ready_low_cycles={ready_low}")
 
     await env.drain(limit=30_000)
+    await env.cycles(300)
+    del model._release
+
+    # Return lag: the k-th header back in the core's limit against the k-th released by the model
+    lags = [seen - due for due, seen in zip(expected_returns, seen_returns)]
+    waits = [late - seen - env.ports[0].link.update_delay for seen, late in zip(seen_returns, heard)]
+    loops = [late - start for start, late in zip(starts, heard)]
     limit_hdr, limit_data = read_limits(env, 0)[CLS_P]
     used_hdr, used_data = env.model.consumed[0][CLS_P]
     window = ((limit_hdr - used_hdr) % 256, (limit_data - used_data) % 4096)
-    together = len(set(ends[1]) & set(ends[2]))
-    adjacent = sum(1 for cycle in set(ends[1]) if cycle + 1 in ends[2] or cycle - 1 in ends[2])
     transit = [end - accept for port in (1, 2) for accept, end in zip(accepts[port], ends[port])]
-    verdict = "PASS" if stalls == 0 else "FAIL"
-    dut._log.info(f"TARGET ar03_posted_stall cycles={stalls} limit=0 {verdict} tlps={tlps} "
-                  f"same_cycle_ends={together} adjacent_ends={adjacent} rx_ready_low_cycles={ready_low}")
-    dut._log.info(f"ar03: stall cycles after the start {[cycle - start_cycle for cycle in stall_cycles]}, "
+    dut._log.info(f"{name}: stall cycles after the start {[cycle - start_cycle for cycle in stall_cycles]}, "
                   f"at most {deepest} writes queued for ports 1 and 2, last ingress beat to last egress beat "
                   f"mean {sum(transit) / max(1, len(transit)):.1f} max {max(transit, default=0)} cycles, "
-                  f"port 0 posted window {window[0]}/{window[1]} after the drain")
-    await env.cycles(300)
+                  f"port 0 posted window {window[0]}/{window[1]} after the drain, posted header returns "
+                  f"{len(seen_returns)} seen of {len(expected_returns)} released by the model, lag mean "
+                  f"{sum(lags) / max(1, len(lags)):.1f} max {max(lags, default=0)} cycles, UpdateFC wait mean "
+                  f"{sum(waits) / max(1, len(waits)):.1f} max {max(waits, default=0)} cycles, partner's loop from "
+                  f"a write's first beat to its header heard back mean {sum(loops) / max(1, len(loops)):.1f} "
+                  f"max {max(loops, default=0)} cycles")
+
     env.finish()
     check_credits(env)
+    growth = window[0] - POSTED_HEADERS
+    assert len(seen_returns) == len(expected_returns) + growth, (
+        f"port 0's posted limit rose by {len(seen_returns)} headers for {len(expected_returns)} returned "
+        f"and {growth} grown")
     assert together > POSTED_HEADERS, (f"ports 1 and 2 ended a write in the same cycle only {together} times, "
                                        f"fewer than the {POSTED_HEADERS} posted headers of port 0")
     assert stalls == 0, f"port 0 partner lacked posted credits in {stalls} cycles"
+
+
+@cocotb.test()
+async def test_ar03_paired_returns(dut):
+    """Equal writes from port 0 to ports 1 and 2 at the upstream rate, ending together often."""
+    env = await raw_bench(dut, watchdog=PAIR_WINDOW + 60_000)
+    await paired_returns(dut, env, "ar03_posted_stall", PAIR_WINDOW)
+
+
+@cocotb.test()
+async def test_ar03_paired_returns_with_drops(dut):
+    """As above with every sixteenth write unroutable, so the ingress returns credits to port 0 as well."""
+    env = await raw_bench(dut, watchdog=PAIR_WINDOW + 60_000)
+    await paired_returns(dut, env, "ar03_posted_stall_with_drops", PAIR_WINDOW, drop_every=PAIR_DROP_EVERY)
 
 
 # -----------------------------------------------------------------------------
@@ -345,6 +412,11 @@ async def test_ar04_cut_and_short_tlps(dut):
             outcome = await inject(env, port, short)
             expect_outcome(outcome, "drop", "malformed", what=f"short payload on port {port}")
             cut_cells += cells(short)
+            short = build.set_length(mem_write(mem_window(port)[0] + 0x6_0000, payload(size, size + 64),
+                                               requester(0), tag=0xF0 + (cuts & 0xF)), 128)
+            outcome = await inject(env, 0, short)
+            expect_outcome(outcome, "drop", "malformed", what="short payload on port 0")
+            cut_cells += cells(short)
 
             # The port carries traffic both ways again
             peer = DOWN[port % len(DOWN)]
@@ -363,10 +435,10 @@ async def test_ar04_cut_and_short_tlps(dut):
     check_credits(env)
     total = turnover.total + partial_cells
     dut._log.info(f"ar04: {cuts} writes cut by link-down (cuts by beats taken {dict(sorted(beats_seen.items()))}), "
-                  f"{cuts} short payloads, {cut_cells} cells in cut and short TLPs, "
+                  f"{2 * cuts} short payloads, {cut_cells} cells in cut and short TLPs, "
                   f"{total} cells through the store")
     malformed = sum(env.model.counters["malformed"])
-    assert malformed == cuts, f"the model counted {malformed} malformed TLPs for {cuts} short payloads"
+    assert malformed == 2 * cuts, f"the model counted {malformed} malformed TLPs for {2 * cuts} short payloads"
     assert cut_cells > STORE_CELLS, f"only {cut_cells} cells in cut and short TLPs"
 
 
