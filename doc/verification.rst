@@ -119,18 +119,20 @@ load, after a dozen credit loops, and count the framing of 8 bytes per TLP as
 the link models do. These figures and their limits are listed in the
 following table.
 
-================================ ============================================ =========
-Test                             Figure                                       Limit
-================================ ============================================ =========
-``test_dma_write_one_port``      Rate of port 1's writes, share of its link   95%
-``test_dma_write_four_ports``    Upstream rate of all writes, share of the    95%
-                                 upstream link
-``test_dma_write_four_ports``    Each port's rate, share of a quarter of the  80%
-                                 measured total
-``test_ar03_paired_returns``     Cycles in which port 0's partner had a write 0
-                                 ready but no posted credit, in 30,000 cycles
-``test_idle_latency_more_paths`` Idle latency of every path it measures       10 cycles
-================================ ============================================ =========
+======================================== ============================================ =========
+Test                                     Figure                                       Limit
+======================================== ============================================ =========
+``test_dma_write_one_port``              Rate of port 1's writes, share of its link   95%
+``test_dma_write_four_ports``            Upstream rate of all writes, share of the    95%
+                                         upstream link
+``test_dma_write_four_ports``            Each port's rate, share of a quarter of the  80%
+                                         measured total
+``test_ar03_paired_returns``             Cycles in which port 0's partner had a write 0
+                                         ready but no posted credit, in 30,000 cycles
+``test_ar03_paired_returns_with_drops``  The same with every sixteenth write          0
+                                         unroutable
+``test_idle_latency_more_paths``         Idle latency of every path it measures       10 cycles
+======================================== ============================================ =========
 
 5. Review Findings
 ==================
@@ -140,28 +142,32 @@ The findings whose part is not built yet are covered by the planned tests of
 section 7. The findings of the area and timing restructure are covered as the
 following table shows.
 
-===== ======================================= ==============================================
-ID    Test                                    Stimulus and check
-===== ======================================= ==============================================
-AR-01 ``test_ar01_starved_list_past_recycle`` Ten posted TLPs of 4 to 512 bytes from four
-                                              sources, a root read and completions wait for
-                                              port 2 while at least 3,000 cycles and 1,536
-                                              cells of other traffic pass. Content, order
-                                              and every window checked after release
-AR-02 ``test_target_idle_latency``,           One-beat and many-beat TLPs of every class
-      ``test_idle_latency_more_paths``        downstream, upstream and peer to peer, paired
-                                              and unpaired ports, at most 10 cycles
-AR-03 ``test_ar03_paired_returns``            256-byte writes from port 0 at 126 Gb/s to
-                                              ports 1 and 2 in pairs of random order, more
-                                              than 29 same-cycle ends. No posted credit
-                                              stall of port 0, and port 0's window whole
-AR-04 ``test_ar04_cut_and_short_tlps``        512-byte writes cut by link-down after 4 to 8
-                                              beats and writes whose payload stops short of
-                                              a Length of 128 dwords, on every downstream
-                                              port in turn until these TLPs have taken more
-                                              than 1,024 cells. InitFC after each link-up,
-                                              content and windows checked
-===== ======================================= ==============================================
+===== ======================================== ==============================================
+ID    Test                                     Stimulus and check
+===== ======================================== ==============================================
+AR-01 ``test_ar01_starved_list_past_recycle``  Ten posted TLPs of 4 to 512 bytes from four
+                                               sources, a root read and completions wait for
+                                               port 2 while at least 3,000 cycles and 1,536
+                                               cells of other traffic pass. Content, order
+                                               and every window checked after release
+AR-02 ``test_target_idle_latency``,            One-beat and many-beat TLPs of every class
+      ``test_idle_latency_more_paths``         downstream, upstream and peer to peer, paired
+                                               and unpaired ports, at most 10 cycles
+AR-03 ``test_ar03_paired_returns``,            256-byte writes from port 0 at 126 Gb/s to
+      ``test_ar03_paired_returns_with_drops``  ports 1 and 2 in pairs of random order, more
+                                               than 29 same-cycle ends, and the same with
+                                               unroutable writes dropped at the ingress.
+                                               Every return seen once in port 0's limit, no
+                                               posted credit stall of port 0, and port 0's
+                                               window whole
+AR-04 ``test_ar04_cut_and_short_tlps``         512-byte writes cut by link-down after 4 to 8
+                                               beats, and writes whose payload stops short of
+                                               a Length of 128 dwords on the same port and on
+                                               port 0, on every downstream port in turn until
+                                               these TLPs have taken more than 1,024 cells.
+                                               InitFC after each link-up, content and windows
+                                               checked
+===== ======================================== ==============================================
 
 6. Mutants
 ==========
