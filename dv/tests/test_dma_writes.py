@@ -72,19 +72,20 @@ def snapshot(env) -> dict:
 
 
 def posted_window(env, port: int) -> tuple[int, int]:
-    """Posted credits granted to the partner: unspent limit plus credits of stored TLPs."""
+    """Posted credits granted to the partner, read once nothing is stored.
+
+    A window never shrinks, so this is the largest it grew to under the load.
+    """
     limit_hdr, limit_data = read_limits(env, port)[CLS_P]
     used_hdr, used_data = env.model.consumed[port][CLS_P]
-    held_hdr, held_data = env.model.outstanding[port][CLS_P]
-    return (limit_hdr - used_hdr) % 256 + held_hdr, (limit_data - used_data) % 4096 + held_data
+    return (limit_hdr - used_hdr) % 256, (limit_data - used_data) % 4096
 
 
-async def run_writers(env, ports) -> tuple[dict, dict, dict]:
+async def run_writers(env, ports) -> tuple[dict, dict]:
     """Warm up, measure over the window, then stop the writers."""
     writers = [DmaWriter(env, port) for port in ports]
     start = env.cycle
     before = None
-    windows = {}
     while env.cycle - start < WARMUP_CYCLES + WINDOW_CYCLES:
         if before is None and env.cycle - start >= WARMUP_CYCLES:
             before = snapshot(env)
@@ -92,19 +93,20 @@ async def run_writers(env, ports) -> tuple[dict, dict, dict]:
             writer.top_up()
         await env.cycles(1)
     after = snapshot(env)
-    for port in ports:
-        windows[port] = posted_window(env, port)
-
     for writer in writers:
         writer.stop()
-    return before, after, windows
+    return before, after
 
 
-async def drain_and_check(env):
+async def drain_and_check(dut, env, ports) -> dict:
     """Every write delivered with its content and order, every posted window whole."""
     await env.drain(limit=30_000)
+    windows = {port: posted_window(env, port) for port in ports}
+    dut._log.info("posted windows after the load: " + ", ".join(
+        f"port {port} {hdr}/{data}" for port, (hdr, data) in windows.items()))
     env.finish()
     check_credits(env)
+    return windows
 
 
 def port_figures(before: dict, after: dict, port: int) -> dict:
@@ -123,7 +125,7 @@ async def test_dma_write_one_port(dut):
     """The endpoint behind port 1 writes 512-byte blocks upstream as fast as its link allows."""
     env = await raw_bench(dut, watchdog=WARMUP_CYCLES + WINDOW_CYCLES + 60_000)
     port = 1
-    before, after, windows = await run_writers(env, [port])
+    before, after = await run_writers(env, [port])
     figures = port_figures(before, after, port)
 
     passed = figures["share"] >= LINK_SHARE
@@ -131,9 +133,8 @@ async def test_dma_write_one_port(dut):
     dut._log.info(f"TARGET dma_write_one_port share={figures['share']:.4f} limit={LINK_SHARE} {verdict} "
                   f"gbps={figures['gbps']:.1f} link_gbps={DN_RATE * 8 * CLOCK_HZ / 1e9:.1f} "
                   f"tlps={figures['tlps']} cycles={figures['cycles']} "
-                  f"credit_stall_cycles={figures['stalls']} rx_ready_low_cycles={figures['ready']} "
-                  f"posted_window={windows[port][0]}/{windows[port][1]}")
-    await drain_and_check(env)
+                  f"credit_stall_cycles={figures['stalls']} rx_ready_low_cycles={figures['ready']}")
+    windows = await drain_and_check(dut, env, [port])
     assert passed, (f"port {port} wrote {figures['share']:.1%} of its link rate ({figures['gbps']:.1f} Gb/s of TLP "
                     f"bytes), limit {LINK_SHARE:.0%}; the partner lacked posted credits in {figures['stalls']} "
                     f"of {figures['cycles']} cycles with a posted window of {windows[port][0]} headers and "
@@ -147,7 +148,7 @@ async def test_dma_write_one_port(dut):
 async def test_dma_write_four_ports(dut):
     """All four endpoints write 512-byte blocks upstream at once; the upstream link must fill fairly."""
     env = await raw_bench(dut, watchdog=WARMUP_CYCLES + WINDOW_CYCLES + 60_000)
-    before, after, windows = await run_writers(env, DOWN)
+    before, after = await run_writers(env, DOWN)
 
     cycles = after["cycle"] - before["cycle"]
     up_tlps = after["up"][0] - before["up"][0]
@@ -158,7 +159,6 @@ async def test_dma_write_four_ports(dut):
     fairness = {port: figures[port]["wire"] / equal if equal else 0.0 for port in DOWN}
 
     total_ok = up_share >= LINK_SHARE
-    fair_ok = min(fairness.values()) >= FAIR_SHARE
     dut._log.info(f"TARGET dma_write_four_ports_total share={up_share:.4f} limit={LINK_SHARE} "
                   f"{'PASS' if total_ok else 'FAIL'} gbps={gbps(up_bytes, cycles):.1f} "
                   f"link_gbps={UP_RATE * 8 * CLOCK_HZ / 1e9:.1f} tlps={up_tlps} cycles={cycles}")
@@ -167,15 +167,16 @@ async def test_dma_write_four_ports(dut):
         dut._log.info(f"TARGET dma_write_four_ports_port{port} equal_share={fairness[port]:.3f} "
                       f"limit={FAIR_SHARE} {'PASS' if fairness[port] >= FAIR_SHARE else 'FAIL'} "
                       f"gbps={item['gbps']:.1f} link_share={item['share']:.4f} tlps={item['tlps']} "
-                      f"credit_stall_cycles={item['stalls']} rx_ready_low_cycles={item['ready']} "
-                      f"posted_window={windows[port][0]}/{windows[port][1]}")
+                      f"credit_stall_cycles={item['stalls']} rx_ready_low_cycles={item['ready']}")
 
-    await drain_and_check(env)
+    windows = await drain_and_check(dut, env, DOWN)
     problems = []
     if not total_ok:
         problems.append(f"the upstream link carried {up_share:.1%} of its rate ({gbps(up_bytes, cycles):.1f} Gb/s "
                         f"of TLP bytes), limit {LINK_SHARE:.0%}")
     for port in DOWN:
         if fairness[port] < FAIR_SHARE:
-            problems.append(f"port {port} got {fairness[port]:.2f} of an equal share, limit {FAIR_SHARE}")
+            problems.append(f"port {port} got {fairness[port]:.2f} of an equal share, limit {FAIR_SHARE}, "
+                            f"with a posted window of {windows[port][0]} headers against "
+                            f"{max(hdr for hdr, _ in windows.values())} on another port")
     assert not problems, "; ".join(problems)
