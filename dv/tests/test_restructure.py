@@ -389,7 +389,7 @@ async def test_ar04_cut_and_short_tlps(dut):
             # A 17-cell write cut after a few cells
             beats = CUT_BEATS[(round_index * len(DOWN) + port) % len(CUT_BEATS)]
             address = host_of(port) + 0x3_0000 + cuts * 0x200
-            victim = mem_write(address, payload(0xC0 + cuts, 512), requester(port), tag=0xC0 + cuts)
+            victim = mem_write(address, payload(0xC0 + cuts, 512), requester(port), tag=(0xC0 + cuts) & 0xFF)
             offer = env.send(port, victim)
             state = cut_after(env, port, offer, beats)
             await env.wait_until(lambda: not env.ports[port].up, 2000, f"port {port} link to drop")
@@ -408,7 +408,7 @@ async def test_ar04_cut_and_short_tlps(dut):
             # A write whose payload stops short of its Length
             size = SHORT_PAYLOADS[(round_index + port) % len(SHORT_PAYLOADS)]
             short = build.set_length(mem_write(host_of(port) + 0x3_8000, payload(size, size), requester(port),
-                                               tag=0xE0 + cuts), 128)
+                                               tag=(0xE0 + cuts) & 0xFF), 128)
             outcome = await inject(env, port, short)
             expect_outcome(outcome, "drop", "malformed", what=f"short payload on port {port}")
             cut_cells += cells(short)
@@ -420,9 +420,9 @@ async def test_ar04_cut_and_short_tlps(dut):
 
             # The port carries traffic both ways again
             peer = DOWN[port % len(DOWN)]
-            env.send(port, mem_write(address, payload(cuts, 512), requester(port), tag=0xA0 + cuts))
+            env.send(port, mem_write(address, payload(cuts, 512), requester(port), tag=(0xA0 + cuts) & 0xFF))
             env.send(port, mem_write(mem_window(peer)[0] + 0x4_0000 + cuts * 0x100, payload(cuts, 200),
-                                     requester(port), tag=0xB0 + cuts))
+                                     requester(port), tag=(0xB0 + cuts) & 0xFF))
             for index in range(2):
                 env.send(0, mem_write(mem_window(port)[0] + 0x5_0000 + ((cuts * 2 + index) * 0x200) % HOST_SPAN,
                                       payload(cuts + index, 508), requester(0), tag=0x90 + index))
