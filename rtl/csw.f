@@ -10,6 +10,7 @@ csw_store_bank.sv
 csw_store_alloc.sv
 csw_store_discard.sv
 csw_store.sv
+csw_queue_enq.sv
 csw_queue.sv
 csw_fc_pool.sv
 csw_fc_update.sv

@@ -32,7 +32,6 @@ module csw_queue
   // ===========================================================================
   localparam int NL         = PORTS * NUM_CLS;
   localparam int LIST_W     = $clog2(NL);
-  localparam int NE_W       = $clog2(NE);
   localparam int BANK_W     = $clog2(BANKS);
   localparam int ROWS       = CELLS / BANKS;
   localparam int ROW_W      = $clog2(ROWS);
@@ -40,7 +39,6 @@ module csw_queue
   localparam int SRC_IW     = $clog2(NSRC);
   localparam int PORT_IW    = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam int POSTED     = int'(CLS_P);
-  localparam int COMPLETION = int'(CLS_CPL);
 
   if (BANKS < 2 || (1 << BANK_W) != BANKS || ROWS * BANKS != CELLS || ROWS < 2) begin : g_bad_size
     $error("csw_queue: BANKS must be a power of two from 2, dividing CELLS into 2 or more rows");
@@ -57,23 +55,67 @@ module csw_queue
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // The local writer counts as the last source
+  // The local writer counts as the last source, which it already is at the
+  // full size
   function automatic logic [SRC_IW-1:0] src_index(input logic [SRC_W-1:0] stamp_src);
+    if (PORTS == int'(SRC_LOCAL)) begin
+      return SRC_IW'(stamp_src);
+    end
     return (stamp_src == SRC_LOCAL) ? SRC_IW'(PORTS) : SRC_IW'(stamp_src);
   endfunction
 
-  // A stamp is reached once no posted TLP enqueued ahead of it is still listed.
-  // Modulo 2^STAMP_W this holds when the stamp is at least as far behind P_enq
-  // as P_deq is, which stays exact while fewer than 2^STAMP_W posted TLPs from
-  // one source to one port are stored.
-  function automatic logic reached(input logic [STAMP_W-1:0] p_enq,
-                                   input logic [STAMP_W-1:0] p_deq,
-                                   input logic [STAMP_W-1:0] stamp);
-    logic [STAMP_W-1:0] behind;
-    logic [STAMP_W-1:0] queued;
-    behind = p_enq - stamp;
-    queued = p_enq - p_deq;
-    return behind >= queued;
+  // Posted count of one port and source, a plain multiplexer per level
+  function automatic logic [STAMP_W-1:0] count_of(
+      input logic [PORTS-1:0][NSRC-1:0][STAMP_W-1:0] counts,
+      input logic [PORT_IW-1:0]                      port,
+      input logic [SRC_IW-1:0]                       src);
+    logic [NSRC-1:0][STAMP_W-1:0] of_port;
+    logic [STAMP_W-1:0]           count;
+    of_port = counts[0];
+    for (int e = 1; e < PORTS; e++) begin
+      if (port == PORT_IW'(e)) begin
+        of_port = counts[e];
+      end
+    end
+    count = of_port[0];
+    for (int s = 1; s < NSRC; s++) begin
+      if (src == SRC_IW'(s)) begin
+        count = of_port[s];
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [LIST_W-1:0] list_of(input logic [PORT_W-1:0] port,
+                                                input logic [1:0]        cls);
+    return LIST_W'(port * NUM_CLS + cls);
+  endfunction
+
+  // Port and class of a list number, as constant tables
+  function automatic logic [PORT_IW-1:0] port_of(input logic [LIST_W-1:0] list);
+    logic [PORT_IW-1:0] port;
+    port = '0;
+    for (int e = 0; e < PORTS; e++) begin
+      for (int c = 0; c < NUM_CLS; c++) begin
+        if (list == LIST_W'(e * NUM_CLS + c)) begin
+          port = PORT_IW'(e);
+        end
+      end
+    end
+    return port;
+  endfunction
+
+  function automatic logic [1:0] cls_of(input logic [LIST_W-1:0] list);
+    logic [1:0] cls;
+    cls = '0;
+    for (int e = 0; e < PORTS; e++) begin
+      for (int c = 0; c < NUM_CLS; c++) begin
+        if (list == LIST_W'(e * NUM_CLS + c)) begin
+          cls = 2'(c);
+        end
+      end
+    end
+    return cls;
   endfunction
 
   // ===========================================================================
@@ -81,328 +123,373 @@ module csw_queue
   // ===========================================================================
   logic [NL-1:0]                 head_valid_r;
   desc_t [NL-1:0]                head_desc_r;
-  logic [NL-1:0]                 head_elig_r;
-  logic [NL-1:0]                 loading_r;        // next head read last cycle
-  logic [NL-1:0]                 rd_pend_r;        // next head read lost its bank
+  logic [NL-1:0]                 elig_r;
+  logic [NL-1:0]                 single_r;         // the head is the tail
+  logic [NL-1:0]                 fetch_r;          // next head on its way from the RAM
+  logic [NL-1:0]                 pend_r;           // next head read not yet issued
   logic [NL-1:0][CELL_W-1:0]     tail_r;
 
   logic [PORTS-1:0][NSRC-1:0][STAMP_W-1:0] p_enq_r;
   logic [PORTS-1:0][NSRC-1:0][STAMP_W-1:0] p_deq_r;
 
   logic [NL-1:0]                 deq;
-  logic [NL-1:0]                 single;
-  logic [NL-1:0]                 empty_after;
-  logic [NL-1:0][BANK_W-1:0]     head_bank;
+  logic [NL-1:0]                 empty;
+  logic [NL-1:0]                 fetch_start;
 
   assign deq = i_deq;
 
   always_comb begin
     for (int l = 0; l < NL; l++) begin
-      single[l]      = (head_desc_r[l].cell0 == tail_r[l]);
-      head_bank[l]   = bank_of(head_desc_r[l].cell0);
-      empty_after[l] = (!head_valid_r[l] && !loading_r[l] && !rd_pend_r[l]) ||
-                       (deq[l] && single[l]);
+      empty[l]       = !head_valid_r[l] && !fetch_r[l];
+      fetch_start[l] = deq[l] && !single_r[l];
+    end
+  end
+
+  // Posted head of each port
+  logic [PORTS-1:0]                posted_deq;
+  logic [PORTS-1:0][SRC_IW-1:0]    posted_src;
+  logic [PORTS-1:0][STAMP_W-1:0]   posted_stamp;
+
+  always_comb begin
+    for (int e = 0; e < PORTS; e++) begin
+      posted_deq[e]   = deq[e*NUM_CLS+POSTED];
+      posted_src[e]   = src_index(head_desc_r[e*NUM_CLS+POSTED].stamp_src);
+      posted_stamp[e] = head_desc_r[e*NUM_CLS+POSTED].stamp;
     end
   end
 
   // ===========================================================================
-  // Dequeue reads, first on every bank
+  // Enqueue stage
   // ===========================================================================
-  // A dequeue reads its head's slot in the same cycle. Two ports can dequeue
-  // into one bank together, so a read that loses is retried from rd_pend_r
-  // and holds off every enqueue write to that bank until it is served, which
-  // keeps the slot unchanged even if its cell has been freed meanwhile.
+  logic                          stage_valid;
+  logic [PORT_W-1:0]             stage_port;
+  logic [1:0]                    stage_cls;
+  desc_t                         stage_desc;
+  logic                          take_enq;
+
+  csw_queue_enq #(
+    .NE (NE)
+  ) u_enq (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_enq_valid (i_enq_valid),
+    .o_enq_ready (o_enq_ready),
+    .i_enq_port  (i_enq_port),
+    .i_enq_cls   (i_enq_cls),
+    .i_enq_desc  (i_enq_desc),
+    .o_valid     (stage_valid),
+    .o_port      (stage_port),
+    .o_cls       (stage_cls),
+    .o_desc      (stage_desc),
+    .i_take      (take_enq)
+  );
+
+  // ===========================================================================
+  // Next-head reads
+  // ===========================================================================
+  // One read is issued per cycle from the registered read requests. Its data
+  // is registered before it is applied, and the read is skipped in the cycle
+  // after an enqueue waited for an applied read, so enqueues keep a share.
+  logic [LIST_W-1:0]             rd_ptr_r;
+  logic [LIST_W-1:0]             rd_pick;
+  logic                          rd_issue;
+  logic [CELL_W-1:0]             rd_cell;
+  logic                          starve_r;
+
+  logic [NL-1:0]                 blocking;
   logic [NL-1:0]                 rd_req;
-  logic [BANKS-1:0][NL-1:0]      rd_bank_req;
-  logic [BANKS-1:0][NL-1:0]      rd_bank_gnt;
-  logic [NL-1:0]                 rd_won;
-  logic [BANKS-1:0]              bank_read;
-  logic [BANKS-1:0][ROW_W-1:0]   read_row;
+
+  // Every second read goes to one that holds back the enqueue stage, if any,
+  // and the others go round robin over every pending read, so neither side
+  // waits for more than two rounds
+  logic                          favor_r;
+  logic                          rd_favored;
+
+  assign rd_favored = favor_r && blocking != '0;
+  assign rd_req     = rd_favored ? blocking : pend_r;
 
   always_comb begin
-    for (int l = 0; l < NL; l++) begin
-      rd_req[l] = rd_pend_r[l] || (deq[l] && !single[l]);
+    rd_pick = '0;
+    for (int l = NL - 1; l >= 0; l--) begin
+      if (rd_req[l]) begin
+        rd_pick = LIST_W'(l);
+      end
     end
-    for (int b = 0; b < BANKS; b++) begin
-      for (int l = 0; l < NL; l++) begin
-        rd_bank_req[b][l] = rd_req[l] && (head_bank[l] == BANK_W'(b));
+    for (int l = NL - 1; l >= 0; l--) begin
+      if (rd_req[l] && LIST_W'(l) >= rd_ptr_r) begin
+        rd_pick = LIST_W'(l);
       end
     end
   end
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_read_arb
-    csw_rr_arb #(
-      .N (NL)
-    ) u_read_arb (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_req     (rd_bank_req[b]),
-      .i_advance (1'b1),
-      .o_gnt     (rd_bank_gnt[b])
-    );
-  end
+  assign rd_cell  = head_desc_r[rd_pick].cell0;
 
-  always_comb begin
-    rd_won = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      bank_read[b] = (rd_bank_req[b] != '0);
-      read_row[b]  = '0;
-      rd_won       = rd_won | rd_bank_gnt[b];
-      for (int l = 0; l < NL; l++) begin
-        if (rd_bank_gnt[b][l]) begin
-          read_row[b] = row_of(head_desc_r[l].cell0);
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Enqueue arbitration
-  // ===========================================================================
-  logic [NE-1:0][LIST_W-1:0]     enq_list;
-  logic [NE-1:0]                 enq_write;        // needs the tail's slot
-  logic [NE-1:0][BANK_W-1:0]     enq_bank;
-  logic [NE-1:0][ROW_W-1:0]      enq_row;
-  desc_t [NE-1:0]                enq_stamped;
-  logic [NE-1:0]                 enq_is_posted;
-  logic [NE-1:0][SRC_IW-1:0]     enq_src;
-  logic [NE-1:0][PORT_IW-1:0]    enq_port;
-  logic [NE-1:0][NE_W-1:0]       rank;
-  logic [NE-1:0]                 blocked;
-  logic [NE-1:0]                 top;
-  logic [NE-1:0]                 accept;
-  logic [NE_W-1:0]               prio_r;
-
-  always_comb begin
-    for (int i = 0; i < NE; i++) begin
-      enq_list[i]      = LIST_W'(i_enq_port[i] * NUM_CLS + i_enq_cls[i]);
-      enq_is_posted[i] = (i_enq_cls[i] == CLS_P);
-      enq_src[i]       = src_index(i_enq_desc[i].stamp_src);
-      enq_port[i]      = PORT_IW'(i_enq_port[i]);
-      rank[i]          = (NE_W'(i) >= prio_r) ? NE_W'(i) - prio_r
-                                              : NE_W'(i + NE) - prio_r;
-
-      // Target list state
-      enq_write[i] = 1'b0;
-      enq_bank[i]  = '0;
-      enq_row[i]   = '0;
-      for (int l = 0; l < NL; l++) begin
-        if (enq_list[i] == LIST_W'(l)) begin
-          enq_write[i] = !empty_after[l];
-          enq_bank[i]  = bank_of(tail_r[l]);
-          enq_row[i]   = row_of(tail_r[l]);
-        end
-      end
-
-      // Stamp from P_enq at the start of the cycle
-      enq_stamped[i]       = i_enq_desc[i];
-      enq_stamped[i].stamp = '0;
-      for (int e = 0; e < PORTS; e++) begin
-        for (int src = 0; src < NSRC; src++) begin
-          if (enq_port[i] == PORT_IW'(e) && enq_src[i] == SRC_IW'(src)) begin
-            enq_stamped[i].stamp = p_enq_r[e][src];
-          end
-        end
-      end
-    end
-  end
-
-  // A higher-ranked request holds back every lower one on its list or on its
-  // write bank, whether or not it is itself accepted
-  always_comb begin
-    for (int i = 0; i < NE; i++) begin
-      blocked[i] = 1'b0;
-      top[i]     = i_enq_valid[i];
-      for (int j = 0; j < NE; j++) begin
-        if (j != i && i_enq_valid[j] && rank[j] < rank[i]) begin
-          top[i] = 1'b0;
-          if (enq_list[j] == enq_list[i] ||
-              (enq_write[j] && enq_write[i] && enq_bank[j] == enq_bank[i])) begin
-            blocked[i] = 1'b1;
-          end
-        end
-      end
-      accept[i] = i_enq_valid[i] && !blocked[i] && !(enq_write[i] && bank_read[enq_bank[i]]);
-    end
-  end
-
-  assign o_enq_ready = accept;
+  logic                          rd_valid_r;
+  logic [LIST_W-1:0]             rd_list_r;
+  logic [BANK_W-1:0]             rd_bank_r;
+  logic                          rdata_valid_r;
+  logic [LIST_W-1:0]             rdata_list_r;
+  desc_t                         rdata_r;
+  logic [BANKS-1:0][DESC_BITS-1:0] bank_rdata;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      prio_r <= '0;
+      rd_ptr_r      <= '0;
+      favor_r       <= 1'b0;
+      rd_valid_r    <= 1'b0;
+      rdata_valid_r <= 1'b0;
     end else begin
-      for (int i = 0; i < NE; i++) begin
-        if (top[i] && accept[i]) begin
-          prio_r <= (i == NE - 1) ? '0 : NE_W'(i + 1);
-        end
+      if (rd_issue && !rd_favored) begin
+        rd_ptr_r <= (rd_pick == LIST_W'(NL - 1)) ? '0 : rd_pick + 1'b1;
       end
+      rd_valid_r    <= rd_issue;
+      rdata_valid_r <= rd_valid_r;
+      favor_r       <= favor_r ^ rd_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_list_r    <= rd_pick;
+    rd_bank_r    <= bank_of(rd_cell);
+    rdata_list_r <= rd_list_r;
+    rdata_r      <= desc_t'(bank_rdata[rd_bank_r]);
+  end
+
+  // ===========================================================================
+  // Apply: one enqueue or one read head per cycle
+  // ===========================================================================
+  // A read head goes first. The stamp compare and the list lookups all start
+  // from registers, so a dequeue of this cycle only gates register loads.
+  logic                          use_rd;
+  logic [LIST_W-1:0]             enq_list;
+  logic [LIST_W-1:0]             u_list;
+  logic [PORT_IW-1:0]            u_port;
+  logic [1:0]                    u_cls;
+  desc_t                         u_desc;
+  logic [SRC_IW-1:0]             u_src;
+  logic [STAMP_W-1:0]            u_enq_count;
+  logic [STAMP_W-1:0]            u_deq_count;
+  logic [STAMP_W-1:0]            u_enq_next;
+  logic [STAMP_W-1:0]            u_stamp;
+  logic                          u_reached;
+  logic                          u_leaves_now;
+  logic                          u_elig;
+  desc_t                         u_out;
+  logic [CELL_W-1:0]             u_tail;
+  logic                          u_read_single;
+  logic                          u_bank_blocked;
+  logic                          ram_write;
+
+  assign use_rd   = rdata_valid_r;
+  assign enq_list = list_of(stage_port, stage_cls);
+  assign u_list   = use_rd ? rdata_list_r : enq_list;
+  assign u_port   = use_rd ? port_of(rdata_list_r) : PORT_IW'(stage_port);
+  assign u_cls    = use_rd ? cls_of(rdata_list_r) : stage_cls;
+  assign u_desc   = use_rd ? rdata_r : stage_desc;
+  assign u_src    = src_index(u_desc.stamp_src);
+
+  // Posted counts of the descriptor's port and source
+  assign u_enq_count = count_of(p_enq_r, u_port, u_src);
+  assign u_deq_count = count_of(p_deq_r, u_port, u_src);
+  assign u_enq_next  = u_enq_count + 1'b1;
+
+  // An enqueued request or completion takes P_enq, a posted TLP the count
+  // after itself, which is P_deq once it has left
+  always_comb begin
+    if (use_rd) begin
+      u_stamp = u_desc.stamp;
+    end else if (u_cls == CLS_P) begin
+      u_stamp = u_enq_next;
+    end else begin
+      u_stamp = u_enq_count;
+    end
+  end
+
+  // Reached once P_deq is no further behind the stamp than P_enq is. A posted
+  // TLP of the same source leaving in this cycle is seen through its stamp.
+  assign u_reached    = STAMP_W'(u_deq_count - u_stamp) <= STAMP_W'(u_enq_count - u_stamp);
+  assign u_leaves_now = posted_deq[u_port] && posted_src[u_port] == u_src &&
+                        posted_stamp[u_port] == u_stamp;
+  assign u_elig       = (u_cls == CLS_P) || (u_cls == CLS_CPL && u_desc.ro) || u_reached ||
+                        u_leaves_now;
+
+  always_comb begin
+    u_out       = u_desc;
+    u_out.stamp = u_stamp;
+  end
+
+  // Target list
+  assign u_tail        = tail_r[u_list];
+  assign u_read_single = (u_desc.cell0 == u_tail);
+
+  // A write waits for the reads of its bank that were pending when it was
+  // accepted, so the slot of a read is never rewritten before it is read,
+  // even after its cell has been freed and reused. A read requested later
+  // cannot name the written slot, because its cell is freed after the
+  // dequeue and reaches a tail only through the stage, behind this write.
+  logic [NL-1:0]                 blocker_r;
+  logic [NL-1:0]                 rd_grant;
+
+  logic [BANK_W-1:0]             enq_tail_bank;
+  logic                          enq_empty;
+
+  assign enq_tail_bank = bank_of(tail_r[enq_list]);
+  assign enq_empty     = empty[enq_list];
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      blocking[l] = blocker_r[l] && bank_of(head_desc_r[l].cell0) == enq_tail_bank &&
+                    stage_valid && !enq_empty;
+    end
+  end
+
+  assign u_bank_blocked = (blocking != '0);
+  assign take_enq       = !use_rd && stage_valid && !u_bank_blocked;
+  assign ram_write = take_enq && !enq_empty;
+
+  // A read gives way to a write of its bank
+  assign rd_issue  = (pend_r != '0) && !starve_r &&
+                     !(ram_write && bank_of(rd_cell) == bank_of(u_tail));
+
+  always_comb begin
+    rd_grant = '0;
+    rd_grant[rd_pick] = rd_issue;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocker_r <= '0;
+    end else if (o_enq_ready != '0) begin
+      blocker_r <= pend_r & ~rd_grant;
+    end else begin
+      blocker_r <= blocker_r & ~rd_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      starve_r <= 1'b0;
+    end else begin
+      starve_r <= stage_valid && use_rd && !u_bank_blocked;
     end
   end
 
   // ===========================================================================
   // Descriptor RAM
   // ===========================================================================
-  logic [BANKS-1:0]              bank_write;
-  logic [BANKS-1:0][ROW_W-1:0]   write_row;
-  desc_t [BANKS-1:0]             write_desc;
-  logic [BANKS-1:0][DESC_BITS-1:0] bank_rdata;
-
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      bank_write[b] = 1'b0;
-      write_row[b]  = '0;
-      write_desc[b] = '0;
-      for (int i = 0; i < NE; i++) begin
-        if (accept[i] && enq_write[i] && enq_bank[i] == BANK_W'(b)) begin
-          bank_write[b] = 1'b1;
-          write_row[b]  = enq_row[i];
-          write_desc[b] = enq_stamped[i];
-        end
-      end
-    end
-  end
-
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic bank_read;
+    logic bank_write;
+
+    assign bank_read  = rd_issue && bank_of(rd_cell) == BANK_W'(b);
+    assign bank_write = ram_write && bank_of(u_tail) == BANK_W'(b);
+
     csw_ram_sp #(
       .DEPTH (ROWS),
       .WIDTH (DESC_BITS)
     ) u_desc_ram (
       .i_clk   (i_clk),
-      .i_ce    (bank_read[b] || bank_write[b]),
-      .i_we    (bank_write[b]),
-      .i_addr  (bank_read[b] ? read_row[b] : write_row[b]),
-      .i_wdata (write_desc[b]),
+      .i_ce    (bank_read || bank_write),
+      .i_we    (bank_write),
+      .i_addr  (bank_read ? row_of(rd_cell) : row_of(u_tail)),
+      .i_wdata (u_out),
       .o_rdata (bank_rdata[b])
     );
+
+`ifndef SYNTHESIS
+    a_bank_one_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(bank_read && bank_write));
+`endif
   end
 
   // ===========================================================================
-  // Head, tail and read state per list
+  // Heads and tails
   // ===========================================================================
-  logic [NL-1:0]                 enq_hit;
-  desc_t [NL-1:0]                enq_desc;
-  logic [NL-1:0]                 head_valid_nxt;
-  desc_t [NL-1:0]                head_desc_nxt;
+  logic [NL-1:0]                 hit_enq;
+  logic [NL-1:0]                 hit_rd;
+  logic [NL-1:0]                 load;
+  logic [NL-1:0]                 reached_now;
 
   always_comb begin
     for (int l = 0; l < NL; l++) begin
-      enq_hit[l]  = 1'b0;
-      enq_desc[l] = '0;
-      for (int i = 0; i < NE; i++) begin
-        if (accept[i] && enq_list[i] == LIST_W'(l)) begin
-          enq_hit[l]  = 1'b1;
-          enq_desc[l] = enq_stamped[i];
-        end
-      end
+      hit_enq[l] = take_enq && enq_list == LIST_W'(l);
+      hit_rd[l]  = use_rd && rdata_list_r == LIST_W'(l);
+
+      // Bypass into the head flops when the list is empty after this dequeue
+      load[l] = hit_rd[l] || (hit_enq[l] && (empty[l] || (single_r[l] && deq[l])));
     end
   end
 
-  // Bypass into the head flops when the list is empty after this dequeue
-  always_comb begin
-    for (int l = 0; l < NL; l++) begin
-      head_valid_nxt[l] = head_valid_r[l] && !deq[l];
-      head_desc_nxt[l]  = head_desc_r[l];
-      if (enq_hit[l] && empty_after[l]) begin
-        head_valid_nxt[l] = 1'b1;
-        head_desc_nxt[l]  = enq_desc[l];
-      end else if (loading_r[l]) begin
-        head_valid_nxt[l] = 1'b1;
-        for (int b = 0; b < BANKS; b++) begin
-          if (head_bank[l] == BANK_W'(b)) begin
-            head_desc_nxt[l] = desc_t'(bank_rdata[b]);
-          end
-        end
-      end
-    end
+  // A waiting head is reached when the last posted TLP of its source ahead
+  // of it leaves, whose stamp then equals its own
+  for (genvar l = 0; l < NL; l++) begin : g_reach
+    localparam int E = l / NUM_CLS;
+
+    assign reached_now[l] = posted_deq[E] &&
+                            posted_src[E] == src_index(head_desc_r[l].stamp_src) &&
+                            posted_stamp[E] == head_desc_r[l].stamp;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= '0;
-      loading_r    <= '0;
-      rd_pend_r    <= '0;
+      elig_r       <= '0;
+      single_r     <= '0;
+      fetch_r      <= '0;
+      pend_r       <= '0;
     end else begin
-      head_valid_r <= head_valid_nxt;
-      loading_r    <= rd_won;
-      rd_pend_r    <= rd_req & ~rd_won;
+      for (int l = 0; l < NL; l++) begin
+        head_valid_r[l] <= load[l] || (head_valid_r[l] && !deq[l]);
+
+        // A head once eligible stays so, because the modular compare could
+        // flicker after 2^STAMP_W posted TLPs pass a request held for credits
+        if (load[l]) begin
+          elig_r[l] <= u_elig;
+        end else if (reached_now[l]) begin
+          elig_r[l] <= 1'b1;
+        end
+
+        if (hit_rd[l]) begin
+          single_r[l] <= u_read_single;
+        end else if (hit_enq[l]) begin
+          single_r[l] <= empty[l] || (single_r[l] && deq[l]);
+        end
+
+        fetch_r[l] <= (fetch_r[l] && !hit_rd[l]) || fetch_start[l];
+        pend_r[l]  <= (pend_r[l] && !rd_grant[l]) || fetch_start[l];
+      end
     end
   end
 
-  // The old head stays in the flops while its slot is read, as the read address
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NL; l++) begin
-      head_desc_r[l] <= head_desc_nxt[l];
-      if (enq_hit[l]) begin
-        tail_r[l] <= enq_desc[l].cell0;
+      if (load[l]) begin
+        head_desc_r[l] <= u_out;
+      end
+      if (hit_enq[l]) begin
+        tail_r[l] <= u_desc.cell0;
       end
     end
   end
 
   // ===========================================================================
-  // Posted counts and eligibility
+  // Posted counts
   // ===========================================================================
-  logic [PORTS-1:0][NSRC-1:0][STAMP_W-1:0] p_enq_nxt;
-  logic [PORTS-1:0][NSRC-1:0][STAMP_W-1:0] p_deq_nxt;
-  logic [NL-1:0]                           head_elig_nxt;
-
-  always_comb begin
-    for (int e = 0; e < PORTS; e++) begin
-      for (int src = 0; src < NSRC; src++) begin
-        logic enq_inc;
-        logic deq_inc;
-        enq_inc = 1'b0;
-        for (int i = 0; i < NE; i++) begin
-          enq_inc |= accept[i] && enq_is_posted[i] && enq_port[i] == PORT_IW'(e) &&
-                     enq_src[i] == SRC_IW'(src);
-        end
-        deq_inc = deq[e*NUM_CLS+POSTED] &&
-                  src_index(head_desc_r[e*NUM_CLS+POSTED].stamp_src) == SRC_IW'(src);
-        p_enq_nxt[e][src] = p_enq_r[e][src] + STAMP_W'(enq_inc);
-        p_deq_nxt[e][src] = p_deq_r[e][src] + STAMP_W'(deq_inc);
-      end
-    end
-  end
-
-  // Eligibility of next cycle's heads. P_enq of this cycle suffices, because
-  // no posted TLP enqueued in a cycle leaves its list in that cycle. A head
-  // once eligible stays so, because the stamp compare can wrap while more than
-  // 2^STAMP_W posted TLPs pass a request held back by its own credits.
-  logic [NL-1:0] head_held;
-
-  assign head_held = head_valid_r & ~deq;
-
-  always_comb begin
-    for (int e = 0; e < PORTS; e++) begin
-      for (int c = 0; c < NUM_CLS; c++) begin
-        automatic int l = e * NUM_CLS + c;
-        logic [STAMP_W-1:0] enq_count;
-        logic [STAMP_W-1:0] deq_count;
-        enq_count = '0;
-        deq_count = '0;
-        for (int src = 0; src < NSRC; src++) begin
-          if (src_index(head_desc_nxt[l].stamp_src) == SRC_IW'(src)) begin
-            enq_count = p_enq_r[e][src];
-            deq_count = p_deq_nxt[e][src];
-          end
-        end
-        head_elig_nxt[l] = (c == POSTED) ||
-                           (c == COMPLETION && head_desc_nxt[l].ro) ||
-                           (head_elig_r[l] && head_held[l]) ||
-                           reached(enq_count, deq_count, head_desc_nxt[l].stamp);
-      end
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p_enq_r     <= '0;
-      p_deq_r     <= '0;
-      head_elig_r <= '0;
+      p_enq_r <= '0;
+      p_deq_r <= '0;
     end else begin
-      p_enq_r     <= p_enq_nxt;
-      p_deq_r     <= p_deq_nxt;
-      head_elig_r <= head_elig_nxt;
+      for (int e = 0; e < PORTS; e++) begin
+        for (int s = 0; s < NSRC; s++) begin
+          if (take_enq && u_cls == CLS_P && u_port == PORT_IW'(e) && u_src == SRC_IW'(s)) begin
+            p_enq_r[e][s] <= u_enq_next;
+          end
+          if (posted_deq[e] && posted_src[e] == SRC_IW'(s)) begin
+            p_deq_r[e][s] <= posted_stamp[e];
+          end
+        end
+      end
     end
   end
 
@@ -413,7 +500,7 @@ module csw_queue
     for (int e = 0; e < PORTS; e++) begin
       for (int c = 0; c < NUM_CLS; c++) begin
         o_head_valid[e][c]    = head_valid_r[e*NUM_CLS+c];
-        o_head_eligible[e][c] = head_valid_r[e*NUM_CLS+c] && head_elig_r[e*NUM_CLS+c];
+        o_head_eligible[e][c] = head_valid_r[e*NUM_CLS+c] && (c == POSTED || elig_r[e*NUM_CLS+c]);
         o_head_desc[e][c]     = head_desc_r[e*NUM_CLS+c];
       end
     end
@@ -423,24 +510,6 @@ module csw_queue
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  desc_t                 shadow_q[NL][$];
-  logic [NL-1:0][NE-1:0] enq_onto;
-
-  always_comb begin
-    for (int l = 0; l < NL; l++) begin
-      for (int i = 0; i < NE; i++) begin
-        enq_onto[l][i] = accept[i] && enq_list[i] == LIST_W'(l);
-      end
-    end
-  end
-
-  for (genvar l = 0; l < NL; l++) begin : g_list_chk
-    a_one_enq_per_list : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(enq_onto[l]));
-    a_read_data_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(loading_r[l] && (head_valid_r[l] || rd_pend_r[l])));
-  end
-
   for (genvar i = 0; i < NE; i++) begin : g_enq_chk
     a_enq_target : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_enq_valid[i] |-> (int'(i_enq_port[i]) < PORTS) && (i_enq_cls[i] != 2'd3) &&
@@ -451,47 +520,113 @@ module csw_queue
         $stable(i_enq_desc[i]));
   end
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank_chk
-    a_bank_one_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(bank_read[b] && bank_write[b]));
+  for (genvar l = 0; l < NL; l++) begin : g_list_chk
+    a_fetch_no_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fetch_r[l] |-> !head_valid_r[l]);
+    a_pend_fetch : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pend_r[l] |-> fetch_r[l]);
+    a_load_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load[l] |-> !(head_valid_r[l] && !deq[l]) && !pend_r[l]);
+    a_single_is_tail : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r[l] |-> single_r[l] == (head_desc_r[l].cell0 == tail_r[l]));
+    a_one_enq_per_list : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hit_enq[l] |-> !hit_rd[l]);
   end
 
+  for (genvar e = 0; e < PORTS; e++) begin : g_port_chk
+    // A posted head's stamp is the departed count it leaves behind
+    a_posted_stamp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r[e*NUM_CLS+POSTED] |->
+        p_deq_r[e][posted_src[e]] + 1'b1 == posted_stamp[e]);
+  end
+
+  a_one_apply : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(take_enq && use_rd));
+  a_write_not_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ram_write |-> !u_bank_blocked);
+  a_blocker_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (blocker_r & ~pend_r) == '0);
+  a_read_needs_data : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    use_rd |-> fetch_r[rdata_list_r] && !pend_r[rdata_list_r]);
   a_deq_valid_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (deq & ~head_valid_r) == '0);
   a_deq_eligible : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (deq & ~head_elig_r) == '0);
+    (i_deq & ~o_head_eligible) == '0);
 
   // Shadow lists hold every queued descriptor with its enqueue order and its
-  // stamp before wrapping. Each edge checks the state first, then updates.
-  longint unsigned     enq_seq;
-  longint unsigned     enq_total[PORTS][NSRC];
+  // stamp before wrapping, and the stage holds what was accepted and not yet
+  // applied. Each edge checks the state first, then updates.
+  typedef struct {
+    int              source;
+    longint unsigned order;
+    logic [PORT_W-1:0] port;
+    logic [1:0]      cls;
+    desc_t           desc;
+  } accepted_t;
+
+  accepted_t           stage_q[$];
+  desc_t               shadow_q[NL][$];
   longint unsigned     shadow_seq[NL][$];
   longint unsigned     shadow_full[NL][$];
+  int                  shadow_source[NL][$];
+  longint unsigned     shadow_order[NL][$];
+  longint unsigned     enq_seq;
+  longint unsigned     enq_total[PORTS][NSRC];
+  longint unsigned     accepted_count[NE];
+  longint unsigned     applied_count;
+  longint unsigned     accepted_all;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enq_seq <= 0;
+      enq_seq       <= 0;
+      applied_count <= 0;
+      accepted_all  <= 0;
+      stage_q.delete();
       for (int l = 0; l < NL; l++) begin
         shadow_q[l].delete();
         shadow_seq[l].delete();
         shadow_full[l].delete();
+        shadow_source[l].delete();
+        shadow_order[l].delete();
       end
       for (int e = 0; e < PORTS; e++) begin
         for (int s = 0; s < NSRC; s++) begin
           enq_total[e][s] <= 0;
         end
       end
+      for (int i = 0; i < NE; i++) begin
+        accepted_count[i] <= 0;
+      end
     end else begin
+
+      // Nothing lost or duplicated between the enqueuers and the lists
+      a_stage_count : assert (stage_q.size() == int'(stage_valid) &&
+                              accepted_all == applied_count + longint'(stage_valid));
+      if (stage_valid && stage_q.size() != 0) begin
+        automatic desc_t unstamped = stage_q[0].desc;
+        unstamped.stamp = '0;
+        a_stage_content : assert (stage_q[0].port == stage_port && stage_q[0].cls == stage_cls &&
+                                  unstamped == stage_desc);
+      end
 
       // Order, nothing lost
       for (int l = 0; l < NL; l++) begin
-        a_none_lost : assert ((shadow_q[l].size() == 0) ==
-                              (!head_valid_r[l] && !loading_r[l] && !rd_pend_r[l]));
+        a_none_lost : assert ((shadow_q[l].size() == 0) == empty[l]);
         if (head_valid_r[l]) begin
           a_head_is_oldest : assert (shadow_q[l].size() != 0 && shadow_q[l][0] == head_desc_r[l]);
         end
         if (shadow_q[l].size() != 0) begin
           a_tail_is_newest : assert (tail_r[l] == shadow_q[l][shadow_q[l].size()-1].cell0);
+        end
+        if (hit_rd[l]) begin
+          a_read_is_next : assert (shadow_q[l].size() != 0 && shadow_q[l][0] == rdata_r);
+        end
+        for (int k = 1; k < shadow_source[l].size(); k++) begin
+          for (int j = 0; j < k; j++) begin
+            if (shadow_source[l][j] == shadow_source[l][k]) begin
+              a_enqueuer_order : assert (shadow_order[l][j] < shadow_order[l][k]);
+            end
+          end
         end
       end
 
@@ -513,7 +648,7 @@ module csw_queue
             automatic logic [SRC_IW-1:0] s = src_index(head_desc_r[l].stamp_src);
             a_stamp_not_ahead : assert (shadow_full[l][0] <= enq_total[e][s] &&
                                         STAMP_W'(shadow_full[l][0]) == head_desc_r[l].stamp);
-            if (head_elig_r[l] && !(c == COMPLETION && head_desc_r[l].ro)) begin
+            if (o_head_eligible[e][c] && !(c == int'(CLS_CPL) && head_desc_r[l].ro)) begin
               for (int k = 0; k < shadow_q[e*NUM_CLS+POSTED].size(); k++) begin
                 a_no_posted_pass : assert (
                   src_index(shadow_q[e*NUM_CLS+POSTED][k].stamp_src) != s ||
@@ -532,24 +667,41 @@ module csw_queue
             void'(shadow_q[l].pop_front());
             void'(shadow_seq[l].pop_front());
             void'(shadow_full[l].pop_front());
+            void'(shadow_source[l].pop_front());
+            void'(shadow_order[l].pop_front());
           end
         end
       end
 
-      // Enqueues join at the tail
-      for (int i = 0; i < NE; i++) begin
-        if (accept[i]) begin
-          shadow_q[enq_list[i]].push_back(enq_stamped[i]);
-          shadow_seq[enq_list[i]].push_back(enq_seq);
-          shadow_full[enq_list[i]].push_back(enq_total[enq_port[i]][enq_src[i]]);
+      // The applied enqueue joins its list at the tail
+      if (take_enq && stage_q.size() != 0) begin
+        automatic accepted_t entry = stage_q.pop_front();
+        automatic int        e     = int'(entry.port);
+        automatic logic [SRC_IW-1:0] s = src_index(entry.desc.stamp_src);
+        a_apply_is_stage : assert (entry.desc.cell0 == u_out.cell0 && int'(enq_list) ==
+                                   e * NUM_CLS + int'(entry.cls));
+        shadow_q[enq_list].push_back(u_out);
+        shadow_seq[enq_list].push_back(enq_seq);
+        shadow_full[enq_list].push_back((entry.cls == CLS_P) ? enq_total[e][s] + 1
+                                                             : enq_total[e][s]);
+        shadow_source[enq_list].push_back(entry.source);
+        shadow_order[enq_list].push_back(entry.order);
+        if (entry.cls == CLS_P) begin
+          enq_total[e][s] <= enq_total[e][s] + 1;
         end
-      end
-      for (int i = 0; i < NE; i++) begin
-        if (accept[i] && enq_is_posted[i]) begin
-          enq_total[enq_port[i]][enq_src[i]] <= enq_total[enq_port[i]][enq_src[i]] + 1;
-        end
+        applied_count <= applied_count + 1;
       end
       enq_seq <= enq_seq + 1;
+
+      // Accepted enqueues enter the stage
+      for (int i = 0; i < NE; i++) begin
+        if (i_enq_valid[i] && o_enq_ready[i]) begin
+          stage_q.push_back('{source: i, order: accepted_count[i], port: i_enq_port[i],
+                              cls: i_enq_cls[i], desc: i_enq_desc[i]});
+          accepted_count[i] <= accepted_count[i] + 1;
+          accepted_all      <= accepted_all + 1;
+        end
+      end
     end
   end
 `endif

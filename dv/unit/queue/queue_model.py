@@ -49,8 +49,9 @@ def reached(p_enq, p_deq, stamp):
 class QueueModel:
     """Lists per egress port and class, posted counts per egress port and source.
 
-    Every enqueue of one cycle takes its stamp from the counts as they were at
-    the start of that cycle, and posted TLPs are counted afterwards.
+    Enqueues take effect one after another. A request or completion takes
+    P_enq of its port and source as its stamp, and a posted TLP takes the count
+    after itself. Dequeues of a cycle take effect before its enqueues.
     """
 
     def __init__(self, ports):
@@ -76,17 +77,14 @@ class QueueModel:
             desc = lst.popleft()
             taken.append((port, cls, desc))
             self.dequeued += 1
-        stamped = []
         for port, cls, desc in enqueues:
             entry = dict(desc)
-            entry["stamp"] = self.p_enq[port][self.source_index(desc["stamp_src"])]
-            stamped.append((port, cls, entry))
-        for port, cls, entry in stamped:
+            src = self.source_index(desc["stamp_src"])
+            if cls == CLS_P:
+                self.p_enq[port][src] = (self.p_enq[port][src] + 1) % STAMP_MOD
+            entry["stamp"] = self.p_enq[port][src]
             self.lists[port][cls].append(entry)
             self.enqueued += 1
-            if cls == CLS_P:
-                src = self.source_index(entry["stamp_src"])
-                self.p_enq[port][src] = (self.p_enq[port][src] + 1) % STAMP_MOD
         for port, cls, desc in taken:
             if cls == CLS_P:
                 src = self.source_index(desc["stamp_src"])

@@ -14,8 +14,8 @@ from queue_model import (CLS_CPL, CLS_NP, CLS_P, DESC, DESC_BITS, NUM_CLS, SRC_L
 # -----------------------------------------------------------------------------
 # Limits
 # -----------------------------------------------------------------------------
-HEAD_GAP_QUIET = 1          # cycles a model head may be missing, no bank contention
-HEAD_GAP_BUSY  = 16         # the same under random traffic
+HEAD_GAP_QUIET = 3          # cycles a model head may be missing, no other read or enqueue
+HEAD_GAP_READS = 4          # the same under random traffic, per list of the build, plus 4
 ELIG_LAG       = 0          # cycles eligibility may trail the model
 ENQ_WAIT_LIMIT = 1000       # cycles an enqueuer may wait for ready, a hang
 CYCLE_LIMIT    = 200_000    # watchdog for every test
@@ -53,6 +53,7 @@ class QueueEnv:
         self.gap      = [0] * self.lists
         self.lag      = [0] * self.lists
         self.gap_limit = HEAD_GAP_QUIET
+        self.busy_gap = HEAD_GAP_READS * self.lists + 4
         self.max_gap  = 0
         self.max_wait = 0
         self.accepts  = []
@@ -339,7 +340,7 @@ async def random_mix(dut):
     """Every source to every list, dequeues by eligibility"""
     env = QueueEnv(dut)
     await env.start()
-    env.gap_limit = HEAD_GAP_BUSY
+    env.gap_limit = env.busy_gap
     env.enq_rate = 0.5
     env.deq_rate = 0.6
     env.borrow_rate = 0.1
@@ -355,7 +356,7 @@ async def posted_starved(dut):
     """Posted lists held back so requests and completions wait on stamps"""
     env = QueueEnv(dut)
     await env.start()
-    env.gap_limit = HEAD_GAP_BUSY
+    env.gap_limit = env.busy_gap
     env.enq_rate = 0.4
     env.deq_rate = 0.8
     env.cls_weight = [3, 1, 1]
@@ -373,7 +374,7 @@ async def bank_contention(dut):
     """Every descriptor in one bank, all sources and egress ports busy"""
     env = QueueEnv(dut)
     await env.start()
-    env.gap_limit = HEAD_GAP_BUSY
+    env.gap_limit = env.busy_gap
     env.bank_only = 0
     env.enq_rate = 0.9
     env.deq_rate = 0.9
@@ -389,7 +390,7 @@ async def stamp_wrap(dut):
     """Posted counts wrap the stamp width while requests follow them"""
     env = QueueEnv(dut)
     await env.start()
-    env.gap_limit = HEAD_GAP_BUSY
+    env.gap_limit = env.busy_gap
     env.enq_rate = 0.9
     env.deq_rate = 1.0
     env.port_weight = [1] + [0] * (env.ports - 1)
@@ -534,7 +535,7 @@ async def reset_mid_traffic(dut):
     """Reset with lists full, then an enqueue in the first cycle after reset"""
     env = QueueEnv(dut)
     await env.start()
-    env.gap_limit = HEAD_GAP_BUSY
+    env.gap_limit = env.busy_gap
     env.enq_rate = 0.7
     env.deq_rate = 0.3
     await env.run(500)
@@ -544,8 +545,8 @@ async def reset_mid_traffic(dut):
     env.sources[1].script.append((0, 0, CLS_NP, None))
     env.sources[2].script.append((0, 0, CLS_P, None))
     await env.step(edge=False)
-    if not (value(dut.o_enq_ready) & 0b110) == 0b110:
-        raise CheckError("enqueue in the first cycle after reset not taken")
+    if (value(dut.o_enq_ready) & 0b110) not in (0b010, 0b100):
+        raise CheckError("no enqueue taken in the first cycle after reset")
     env.enq_rate = 0.5
     env.deq_rate = 0.6
     await env.run(500)
@@ -553,14 +554,14 @@ async def reset_mid_traffic(dut):
 
 
 # -----------------------------------------------------------------------------
-# Enqueue fairness
+# Enqueue arbitration
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def enqueue_fairness(dut):
     """Enqueuers 0 and 1 share a list while the last enqueuer feeds another list"""
     env = QueueEnv(dut)
     await env.start()
-    env.gap_limit = HEAD_GAP_BUSY
+    env.gap_limit = env.busy_gap
     env.random_deq = True
     env.deq_rate = 1.0
     env.free_delay = 0
@@ -572,38 +573,123 @@ async def enqueue_fairness(dut):
         env.sources[index].script = [(0, *shared, None)] * rounds
     env.sources[third].script = [(0, *other, None)] * rounds
 
-    # Each contender is served within one grant per enqueuer of the shared list
+    # Each contender is taken before any other enqueuer is taken twice
     served = {0: 0, 1: 0, third: 0}
-    others_since = {0: 0, 1: 0}
+    others_since = {0: 0, 1: 0, third: 0}
     cycles = 0
-    while min(served[0], served[1]) < 100:
+    while min(served.values()) < 100:
         await env.step()
         cycles += 1
-        if cycles > 2000:
+        if cycles > 3000:
             raise CheckError(f"served {served} in {cycles} cycles")
         valid = value(dut.i_enq_valid)
         taken = value(dut.o_enq_ready) & valid
+        if bin(taken).count("1") > 1:
+            raise CheckError(f"cycle {env.cycle}: {taken:#x} taken in one cycle")
         for index in served:
             if (taken >> index) & 1:
                 served[index] += 1
-        for index in (0, 1):
-            rival = 1 - index
-            if (taken >> rival) & 1 and (valid >> index) & 1:
-                others_since[index] += 1
-            if (taken >> index) & 1:
                 others_since[index] = 0
-            elif others_since[index] >= env.ne:
-                raise CheckError(f"cycle {env.cycle}: enqueuer {index} waited through "
-                                 f"{others_since[index]} grants to enqueuer {rival}")
-
-    # Third enqueuer taken throughout
-    # Four cells in the small build let it in only every second cycle, so the
-    # full build is the one that shows a pointer moved by other lists.
-    least = cycles - 8 if env.cells >= 64 else cycles // 2
-    if served[third] < least:
-        raise CheckError(f"enqueuer {third} taken {served[third]} times in {cycles} cycles")
+            elif taken and (valid >> index) & 1:
+                others_since[index] += 1
+                if others_since[index] >= env.ne:
+                    raise CheckError(f"cycle {env.cycle}: enqueuer {index} waited through "
+                                     f"{others_since[index]} grants to others")
     dut._log.info("served %s in %d cycles", served, cycles)
 
     for src in env.sources:
         src.script = []
     await env.drain()
+
+
+@cocotb.test()
+async def enqueue_rate(dut):
+    """One enqueue taken in every cycle while every list stays short"""
+    env = QueueEnv(dut)
+    await env.start()
+    env.gap_limit = HEAD_GAP_QUIET
+    env.deq_rate = 1.0
+    env.free_delay = 0
+    rounds = 200
+    targets = []
+    for index in range(env.ne):
+        target = (index % env.ports, CLS_P) if index < env.ports else (0, CLS_NP)
+        targets.append(target)
+        env.sources[index].script = [(0, *target, None)] * rounds
+
+    # After the first request every cycle takes one enqueue, because a list
+    # emptied by its dequeue is loaded through the bypass and no read waits
+    idle = 0
+    taken_total = 0
+    for _ in range(400):
+        await env.step()
+        valid = value(dut.i_enq_valid)
+        taken = value(dut.o_enq_ready) & valid
+        taken_total += bin(taken).count("1")
+        if env.cycle > 4 and valid and not taken:
+            idle += 1
+    dut._log.info("taken %d in 400 cycles, %d cycles with requests and none taken",
+                  taken_total, idle)
+    if idle:
+        raise CheckError(f"{idle} cycles with requests and no enqueue taken")
+    for src in env.sources:
+        src.script = []
+    await env.drain()
+
+
+@cocotb.test()
+async def reads_and_enqueues_share(dut):
+    """Deep lists dequeued on every port while every enqueuer keeps writing"""
+    env = QueueEnv(dut)
+    await env.start()
+    env.gap_limit = env.busy_gap
+    env.enq_rate = 1.0
+    env.deq_rate = 0.0
+    await env.run(300)
+    env.deq_rate = 1.0
+    waits = 0
+    for _ in range(3000):
+        await env.step()
+        waits = max(waits, max(src.wait for src in env.sources))
+    await env.drain()
+    dut._log.info("enqueued %d, longest enqueue wait %d, max head gap %d",
+                  env.model.enqueued, env.max_wait, env.max_gap)
+    # The stage waits only for the reads pending when it was loaded, which
+    # are favored every second read, so each enqueuer is served within two
+    # of the waits a list head may see
+    if env.max_wait > 2 * env.busy_gap:
+        raise CheckError(f"an enqueuer waited {env.max_wait} cycles behind reads")
+
+
+# -----------------------------------------------------------------------------
+# A list starved past one store recycle
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def starved_list_recycle(dut):
+    """One posted list held while the other lists recycle every cell twice"""
+    env = QueueEnv(dut)
+    await env.start()
+    env.gap_limit = env.busy_gap
+    env.free_delay = 0
+    env.reuse_first = True
+    held = (2 % env.ports, CLS_P)
+    depth = 3 if env.cells >= 64 else 2
+    for _ in range(depth):
+        env.sources[1].script.append((0, *held, None))
+    await settle(env, *held, depth)
+
+    # Every other list turns its cells over while the held list keeps its own
+    env.deq_mask = lambda p, c: (p, c) != held
+    env.enq_rate = 0.6
+    env.deq_rate = 1.0
+    env.port_weight = [0 if p == held[0] else 1 for p in range(env.ports)]
+    start = env.model.enqueued
+    while env.model.enqueued - start < 2 * env.cells + 50:
+        await env.step()
+    env.port_weight = None
+    if env.model.depth(*held) != depth:
+        raise CheckError("the held list lost entries while starved")
+
+    # Released, the held list leaves with its own descriptors
+    await env.drain()
+    dut._log.info("%d enqueues while the list was held", env.model.enqueued - start)

@@ -13,8 +13,8 @@ from unit_run import run_unit  # noqa: E402
 
 SOURCES = [
     "csw_pkg.sv",
-    "csw_rr_arb.sv",
     "csw_ram_sp.sv",
+    "csw_queue_enq.sv",
     "csw_queue.sv",
 ]
 
