@@ -161,50 +161,127 @@ credits.
 4. Ordering Queues
 ==================
 
-Each egress port has a posted, a non-posted and a completion list. A
-descriptor (``desc_t``, 60 bits) lives in a descriptor RAM of four banks
-indexed by head cell. Each list keeps its head descriptor in flops, and the
-RAM entry of the tail TLP's head cell holds the next descriptor, so an enqueue
-is one RAM write and a dequeue one RAM read. When a list is empty after this
-cycle's dequeue, an enqueue loads the head flops directly. Each list accepts at
-most one enqueue per cycle. Enqueue ready may depend on valid, and an
-enqueuer holds its request stable until ready.
+4.1 Structure
+-------------
+
+Each egress port has a posted, a non-posted and a completion list. Each list
+keeps its whole head descriptor (``desc_t``, 60 bits) in flops, with a valid
+flag, an eligibility flag and its tail cell. The other descriptors of a list
+live in a descriptor RAM of four banks of 256 entries, indexed by cell like
+the store: the entry of a queued TLP's head cell holds the descriptor queued
+behind it. An enqueue behind a non-empty list is one RAM write, at the entry of
+the tail cell, and a dequeue is one RAM read, at the entry of the head cell.
+
+Enqueues pass through one stage register for the whole queue, and one apply
+step per cycle takes either that stage or a next head read from the RAM. The
+apply step stamps the descriptor, writes the RAM or loads the head flops, and
+decides eligibility, all from registered state. A dequeue (``i_deq``) only
+gates register loads, so the egress's launch decision is not followed by any
+queue logic in the same cycle.
+
+4.2 Enqueue
+-----------
+
+The six enqueuers are served by round robin into the stage register, at most
+one per cycle. ``o_enq_ready`` is high for the chosen enqueuer when the stage
+is empty or applied in that cycle, so ready depends on valid, and an enqueuer
+holds its request stable until ready. An enqueuer waiting for the stage is
+taken before any other enqueuer is taken twice. The order of each enqueuer's
+TLPs, and the order between enqueuers, is the order of acceptance.
+
+The stage is applied in the cycle after acceptance at the earliest. A
+non-posted or completion descriptor takes ``P_enq`` of its port and source as
+its stamp, and a posted descriptor takes ``P_enq + 1``, the count after
+itself, which ``P_enq`` becomes. An enqueue to a list that is empty after this
+cycle's dequeue loads the head flops, so the head is valid two cycles after
+acceptance. Any other enqueue writes the tail's RAM entry. An enqueue to a
+list whose only descriptor is dequeued in the apply cycle does both.
+
+The enqueue rate is one TLP per cycle for the queue as a whole, through the
+bypass, while no next head is read. A next head read from the RAM takes the
+apply step first. In the cycle after the stage has waited for one, no read is
+issued, so an enqueue is applied in at least every second cycle while reads
+are waiting. A TLP that passes through the RAM uses the apply step twice, so
+the queue sustains between one half and one TLP per cycle.
+
+4.3 Dequeue and Next Head
+-------------------------
+
+A dequeue clears the head's valid flag. A list holds one descriptor when its
+head cell equals its tail cell, and it is then empty. Otherwise the dequeue
+registers a read request for the list. One request per cycle is read, by round
+robin over the fifteen lists. The old head stays in the flops as the read
+address until the next head is loaded. The read data is registered and then
+applied, so the next head is valid four cycles after the dequeue when no other
+read is ahead of it. One list therefore launches at most every fourth cycle,
+except through the bypass. Under load a read waits for at most one round of
+the other lists, and for every second cycle while enqueues are waiting.
+
+A read and a write of the same bank in one cycle are not possible, because the
+macros have one port. The read gives way and is retried. A cell can be freed
+after its TLP has been dequeued and reused for a new TLP while the read of its
+entry is still waiting, so the new TLP's successor could overwrite that entry.
+The stage therefore waits, before a RAM write, for every read of the same bank
+that was pending when the stage was accepted. A read requested later cannot
+name the written entry, because its cell is freed after the dequeue and can
+reach a tail only through the stage, behind the waiting write.
+
+4.4 Posted Stamps and Eligibility
+---------------------------------
 
 For each egress port e and source s the queue counts posted TLPs enqueued
 (``P_enq[e][s]``) and posted TLPs that have left the posted list
-(``P_deq[e][s]``, launched or flushed), modulo 2^11. A non-posted or
-completion descriptor enqueued to e with ``stamp_src`` s takes ``P_enq[e][s]``
-as its stamp. It is eligible when
-``(P_enq - stamp) mod 2^11 >= (P_enq - P_deq) mod 2^11`` for its source, or
-when it is a completion with ``ro`` set. Posted heads are always eligible. The
-compare is exact because fewer than 2^11 posted TLPs from one source to one
-egress can be stored, and a test for equality of ``P_deq`` and the stamp is
+(``P_deq[e][s]``, launched or flushed), modulo 2^11. A posted head's stamp is
+therefore ``P_deq + 1`` of its source, and its departure sets ``P_deq`` to its
+stamp. A non-posted or completion descriptor with stamp S is eligible when
+``(P_deq - S) mod 2^11 <= (P_enq - S) mod 2^11`` for its ``stamp_src``, or
+when it is a completion with ``ro`` set. This is the same condition as
+``(P_enq - S) >= (P_enq - P_deq)``, and it is exact because fewer than 2^11
+posted TLPs from one source to one egress can be stored. Posted heads are
+always eligible. A test for equality of ``P_deq`` and the stamp alone is
 wrong, because ``P_deq`` moves past the stamp while the head waits for
-credits. Eligibility is computed in the cycle of use from the head flops.
+credits.
 
-A list is empty after this cycle's dequeue when it holds no head, is not
-loading one, and either is not dequeued or its dequeued head is its tail. A
-list holds one descriptor when its head cell equals its tail cell, and its
-dequeue then reads nothing. A dequeue reads the next descriptor in the cycle
-of the dequeue and has the descriptor bank first. An enqueue that needs the
-bank in a cycle with a read is not ready and holds its request. An enqueue
-that loads the head flops needs no bank.
+The condition is evaluated once, in the apply step that loads the head, with
+``P_deq`` as registered and a posted TLP of the same source leaving in that
+cycle seen through its stamp. While the head waits, it becomes eligible in
+the cycle after the posted TLP of its source and port whose stamp equals its
+own stamp leaves. That is the only step at which the condition can turn true,
+because ``P_deq`` advances by one per departure and enqueues move both sides of
+the condition together. Eligibility is registered with the head, so
+``o_head_eligible`` is valid in the cycle the head is valid and follows a
+posted departure in cycle t in cycle t+1. A head once eligible stays eligible,
+which also covers a request held back by its own credits while more than 2^11
+posted TLPs pass it.
 
-A head is valid the cycle after the enqueue that made it head (empty-list
-bypass), and the next head is valid two cycles after a dequeue when its bank
-is free. One list therefore launches at most every second cycle, except
-through the bypass. When two ports dequeue into one descriptor bank in the same
-cycle, the losing read is retried, and every enqueue write to that bank waits
-until it is served, so the slot it reads cannot change. Under heavy contention
-the next head can take up to about ten cycles. A head stays eligible once it
-has become eligible, because the modular compare could otherwise flicker after
-more than 2^11 posted TLPs have passed a request held back by credits.
+4.5 Timing
+----------
 
-These rules were model-checked before the RTL was written (ordering model
-document). The same document fixes the flush rules for the containment unit:
-the UR completion of a flushed request has ``stamp_src`` equal to the flushed
-port, its stamp taken from ``P_enq`` of the requester's port when it is
-enqueued, ``ret_src`` equal to the requester, ``ret_cls`` non-posted and
+The cycle counts that verification relies on are listed in the following
+table, for a queue with no other enqueue or read in progress.
+
+================================================ =============================
+Event in cycle t                                 Result
+================================================ =============================
+Enqueue accepted, list empty after the dequeue   Head valid in t+2, eligible
+of t+1                                           if reached
+Dequeue, list holds more than one descriptor     Next head valid in t+4
+Dequeue of a posted head                         Waiting heads of its source
+                                                 and port reached in t+1
+Enqueue accepted in t, another in t+1            Both applied, one per cycle
+================================================ =============================
+
+The stage adds one cycle to the idle path of the budget in section 3: the
+head is valid in cycle 6 and the first egress beat in cycle 10.
+
+4.6 Flush Rules
+---------------
+
+The ordering rules were model-checked before the RTL was written (ordering
+model document). The same document fixes the flush rules for the containment
+unit: the UR completion of a flushed request has ``stamp_src`` equal to the
+flushed port, its stamp taken from ``P_enq`` of the requester's port when it
+is enqueued, ``ret_src`` equal to the requester, ``ret_cls`` non-posted and
 ``ro`` 0, and the flush makes no UR completion until the flushed port's
 ingress has enqueued everything it received before link-down.
 

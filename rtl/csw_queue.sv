@@ -64,26 +64,55 @@ module csw_queue
     return (stamp_src == SRC_LOCAL) ? SRC_IW'(PORTS) : SRC_IW'(stamp_src);
   endfunction
 
-  // Posted count of one port and source, a plain multiplexer per level
+  // Posted count of one port and source, as balanced multiplexer trees.
+  // Padding repeats the last entry, so those multiplexers fold away.
+  localparam int PORT_PAD = 1 << PORT_IW;
+  localparam int SRC_PAD  = 1 << SRC_IW;
+  localparam int LIST_PAD = 1 << LIST_W;
+
   function automatic logic [STAMP_W-1:0] count_of(
       input logic [PORTS-1:0][NSRC-1:0][STAMP_W-1:0] counts,
       input logic [PORT_IW-1:0]                      port,
       input logic [SRC_IW-1:0]                       src);
-    logic [NSRC-1:0][STAMP_W-1:0] of_port;
-    logic [STAMP_W-1:0]           count;
-    of_port = counts[0];
-    for (int e = 1; e < PORTS; e++) begin
-      if (port == PORT_IW'(e)) begin
-        of_port = counts[e];
+    logic [PORT_PAD-1:0][NSRC-1:0][STAMP_W-1:0] by_port;
+    logic [SRC_PAD-1:0][STAMP_W-1:0]            by_src;
+    for (int e = 0; e < PORT_PAD; e++) begin
+      by_port[e] = counts[(e < PORTS) ? e : PORTS - 1];
+    end
+    for (int b = 0; b < PORT_IW; b++) begin
+      for (int e = 0; e < (PORT_PAD >> (b + 1)); e++) begin
+        by_port[e] = port[b] ? by_port[2*e+1] : by_port[2*e];
       end
     end
-    count = of_port[0];
-    for (int s = 1; s < NSRC; s++) begin
-      if (src == SRC_IW'(s)) begin
-        count = of_port[s];
+    for (int s = 0; s < SRC_PAD; s++) begin
+      by_src[s] = by_port[0][(s < NSRC) ? s : NSRC - 1];
+    end
+    for (int b = 0; b < SRC_IW; b++) begin
+      for (int s = 0; s < (SRC_PAD >> (b + 1)); s++) begin
+        by_src[s] = src[b] ? by_src[2*s+1] : by_src[2*s];
       end
     end
-    return count;
+    return by_src[0];
+  endfunction
+
+  // Lowest set bit of a list vector as {found, index}, as a tree
+  function automatic logic [LIST_W:0] first_set(input logic [NL-1:0] bits);
+    logic [LIST_PAD-1:0]             found;
+    logic [LIST_PAD-1:0][LIST_W-1:0] index;
+    for (int l = 0; l < LIST_PAD; l++) begin
+      found[l] = (l < NL) ? bits[(l < NL) ? l : 0] : 1'b0;
+      index[l] = '0;
+    end
+    for (int b = 0; b < LIST_W; b++) begin
+      for (int l = 0; l < (LIST_PAD >> (b + 1)); l++) begin
+        logic [LIST_W-1:0] upper;
+        upper    = index[2*l+1];
+        upper[b] = 1'b1;
+        index[l] = found[2*l] ? index[2*l] : upper;
+        found[l] = found[2*l] || found[2*l+1];
+      end
+    end
+    return {found[0], index[0]};
   endfunction
 
   function automatic logic [LIST_W-1:0] list_of(input logic [PORT_W-1:0] port,
@@ -196,32 +225,21 @@ module csw_queue
   logic [CELL_W-1:0]             rd_cell;
   logic                          starve_r;
 
-  logic [NL-1:0]                 blocking;
-  logic [NL-1:0]                 rd_req;
+  logic [NL-1:0]                 rd_after_ptr;
+  logic [LIST_W:0]               rd_first_after;
+  logic [LIST_W:0]               rd_first_any;
 
-  // Every second read goes to one that holds back the enqueue stage, if any,
-  // and the others go round robin over every pending read, so neither side
-  // waits for more than two rounds
-  logic                          favor_r;
-  logic                          rd_favored;
-
-  assign rd_favored = favor_r && blocking != '0;
-  assign rd_req     = rd_favored ? blocking : pend_r;
-
+  // Round robin: the lowest request at or after the pointer, else the lowest
   always_comb begin
-    rd_pick = '0;
-    for (int l = NL - 1; l >= 0; l--) begin
-      if (rd_req[l]) begin
-        rd_pick = LIST_W'(l);
-      end
-    end
-    for (int l = NL - 1; l >= 0; l--) begin
-      if (rd_req[l] && LIST_W'(l) >= rd_ptr_r) begin
-        rd_pick = LIST_W'(l);
-      end
+    for (int l = 0; l < NL; l++) begin
+      rd_after_ptr[l] = pend_r[l] && LIST_W'(l) >= rd_ptr_r;
     end
   end
 
+  assign rd_first_after = first_set(rd_after_ptr);
+  assign rd_first_any   = first_set(pend_r);
+  assign rd_pick        = rd_first_after[LIST_W] ? rd_first_after[LIST_W-1:0]
+                                                 : rd_first_any[LIST_W-1:0];
   assign rd_cell  = head_desc_r[rd_pick].cell0;
 
   logic                          rd_valid_r;
@@ -229,22 +247,22 @@ module csw_queue
   logic [BANK_W-1:0]             rd_bank_r;
   logic                          rdata_valid_r;
   logic [LIST_W-1:0]             rdata_list_r;
+  logic [PORT_IW-1:0]            rdata_port_r;
+  logic [1:0]                    rdata_cls_r;
   desc_t                         rdata_r;
   logic [BANKS-1:0][DESC_BITS-1:0] bank_rdata;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_ptr_r      <= '0;
-      favor_r       <= 1'b0;
       rd_valid_r    <= 1'b0;
       rdata_valid_r <= 1'b0;
     end else begin
-      if (rd_issue && !rd_favored) begin
+      if (rd_issue) begin
         rd_ptr_r <= (rd_pick == LIST_W'(NL - 1)) ? '0 : rd_pick + 1'b1;
       end
       rd_valid_r    <= rd_issue;
       rdata_valid_r <= rd_valid_r;
-      favor_r       <= favor_r ^ rd_issue;
     end
   end
 
@@ -252,6 +270,8 @@ module csw_queue
     rd_list_r    <= rd_pick;
     rd_bank_r    <= bank_of(rd_cell);
     rdata_list_r <= rd_list_r;
+    rdata_port_r <= port_of(rd_list_r);
+    rdata_cls_r  <= cls_of(rd_list_r);
     rdata_r      <= desc_t'(bank_rdata[rd_bank_r]);
   end
 
@@ -283,8 +303,8 @@ module csw_queue
   assign use_rd   = rdata_valid_r;
   assign enq_list = list_of(stage_port, stage_cls);
   assign u_list   = use_rd ? rdata_list_r : enq_list;
-  assign u_port   = use_rd ? port_of(rdata_list_r) : PORT_IW'(stage_port);
-  assign u_cls    = use_rd ? cls_of(rdata_list_r) : stage_cls;
+  assign u_port   = use_rd ? rdata_port_r : PORT_IW'(stage_port);
+  assign u_cls    = use_rd ? rdata_cls_r : stage_cls;
   assign u_desc   = use_rd ? rdata_r : stage_desc;
   assign u_src    = src_index(u_desc.stamp_src);
 
@@ -328,6 +348,7 @@ module csw_queue
   // cannot name the written slot, because its cell is freed after the
   // dequeue and reaches a tail only through the stage, behind this write.
   logic [NL-1:0]                 blocker_r;
+  logic [NL-1:0]                 blocking;
   logic [NL-1:0]                 rd_grant;
 
   logic [BANK_W-1:0]             enq_tail_bank;
@@ -348,7 +369,7 @@ module csw_queue
   assign ram_write = take_enq && !enq_empty;
 
   // A read gives way to a write of its bank
-  assign rd_issue  = (pend_r != '0) && !starve_r &&
+  assign rd_issue  = rd_first_any[LIST_W] && !starve_r &&
                      !(ram_write && bank_of(rd_cell) == bank_of(u_tail));
 
   always_comb begin
