@@ -188,12 +188,13 @@ module csw_queue
   end
 
   // ===========================================================================
-  // Enqueue stage
+  // Enqueue choice
   // ===========================================================================
-  logic                          stage_valid;
-  logic [PORT_W-1:0]             stage_port;
-  logic [1:0]                    stage_cls;
-  desc_t                         stage_desc;
+  logic                          enq_valid;
+  logic                          enq_first;
+  logic [PORT_W-1:0]             enq_port_raw;
+  logic [1:0]                    enq_cls;
+  desc_t                         enq_desc;
   logic                          take_enq;
 
   csw_queue_enq #(
@@ -206,23 +207,33 @@ module csw_queue
     .i_enq_port  (i_enq_port),
     .i_enq_cls   (i_enq_cls),
     .i_enq_desc  (i_enq_desc),
-    .o_valid     (stage_valid),
-    .o_port      (stage_port),
-    .o_cls       (stage_cls),
-    .o_desc      (stage_desc),
+    .o_valid     (enq_valid),
+    .o_first     (enq_first),
+    .o_port      (enq_port_raw),
+    .o_cls       (enq_cls),
+    .o_desc      (enq_desc),
     .i_take      (take_enq)
   );
+
+  logic [LIST_W-1:0]             enq_list;
+  logic [PORT_IW-1:0]            enq_port;
+  logic [SRC_IW-1:0]             enq_src;
+
+  assign enq_list = list_of(enq_port_raw, enq_cls);
+  assign enq_port = PORT_IW'(enq_port_raw);
+  assign enq_src  = src_index(enq_desc.stamp_src);
 
   // ===========================================================================
   // Next-head reads
   // ===========================================================================
-  // One read is issued per cycle from the registered read requests. Its data
-  // is registered before it is applied, and the read is skipped in the cycle
-  // after an enqueue waited for an applied read, so enqueues keep a share.
+  // One read is issued per cycle from the registered read requests, by round
+  // robin. The posted counts of the read descriptor are selected as it leaves
+  // the macro and registered with it, and it is applied in the cycle after.
   logic [LIST_W-1:0]             rd_ptr_r;
   logic [LIST_W-1:0]             rd_pick;
   logic                          rd_issue;
   logic [CELL_W-1:0]             rd_cell;
+  logic [NL-1:0]                 rd_grant;
   logic                          starve_r;
 
   logic [NL-1:0]                 rd_after_ptr;
@@ -240,17 +251,36 @@ module csw_queue
   assign rd_first_any   = first_set(pend_r);
   assign rd_pick        = rd_first_after[LIST_W] ? rd_first_after[LIST_W-1:0]
                                                  : rd_first_any[LIST_W-1:0];
-  assign rd_cell  = head_desc_r[rd_pick].cell0;
+  assign rd_cell        = head_desc_r[rd_pick].cell0;
 
+  always_comb begin
+    rd_grant = '0;
+    rd_grant[rd_pick] = rd_issue;
+  end
+
+  // Read in flight: the macro output is valid in this cycle
   logic                          rd_valid_r;
   logic [LIST_W-1:0]             rd_list_r;
+  logic [PORT_IW-1:0]            rd_port_r;
+  logic [1:0]                    rd_cls_r;
   logic [BANK_W-1:0]             rd_bank_r;
+  logic [BANKS-1:0][DESC_BITS-1:0] bank_rdata;
+  desc_t                         rd_desc;
+  logic [SRC_IW-1:0]             rd_src;
+
+  assign rd_desc = desc_t'(bank_rdata[rd_bank_r]);
+  assign rd_src  = src_index(rd_desc.stamp_src);
+
+  // Read applied: registered descriptor and counts
   logic                          rdata_valid_r;
   logic [LIST_W-1:0]             rdata_list_r;
   logic [PORT_IW-1:0]            rdata_port_r;
   logic [1:0]                    rdata_cls_r;
   desc_t                         rdata_r;
-  logic [BANKS-1:0][DESC_BITS-1:0] bank_rdata;
+  logic [STAMP_W-1:0]            rdata_enq_count_r;
+  logic [STAMP_W-1:0]            rdata_deq_count_r;
+  logic                          rdata_left_r;      // reached by a departure in flight
+  logic                          rdata_single_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -266,134 +296,145 @@ module csw_queue
     end
   end
 
+  // ===========================================================================
+  // Posted counts of the enqueue or of the read in flight
+  // ===========================================================================
+  // A read in flight takes the count multiplexers and the tail lookup, so no
+  // enqueue is taken in that cycle.
+  logic [PORT_IW-1:0]            sel_port;
+  logic [SRC_IW-1:0]             sel_src;
+  logic [LIST_W-1:0]             sel_list;
+  logic [STAMP_W-1:0]            sel_enq_count;
+  logic [STAMP_W-1:0]            sel_deq_count;
+  logic [STAMP_W-1:0]            sel_enq_next;
+  logic [CELL_W-1:0]             sel_tail;
+
+  assign sel_port      = rd_valid_r ? rd_port_r : enq_port;
+  assign sel_src       = rd_valid_r ? rd_src : enq_src;
+  assign sel_list      = rd_valid_r ? rd_list_r : enq_list;
+  assign sel_enq_count = count_of(p_enq_r, sel_port, sel_src);
+  assign sel_deq_count = count_of(p_deq_r, sel_port, sel_src);
+  assign sel_enq_next  = sel_enq_count + 1'b1;
+  assign sel_tail      = tail_r[sel_list];
+
+  // A posted TLP leaving in this cycle whose stamp equals the given one
+  function automatic logic leaves_at(input logic [PORTS-1:0]              deqs,
+                                     input logic [PORTS-1:0][SRC_IW-1:0]  srcs,
+                                     input logic [PORTS-1:0][STAMP_W-1:0] stamps,
+                                     input logic [PORT_IW-1:0]            port,
+                                     input logic [SRC_IW-1:0]             src,
+                                     input logic [STAMP_W-1:0]            stamp);
+    return deqs[port] && srcs[port] == src && stamps[port] == stamp;
+  endfunction
+
   always_ff @(posedge i_clk) begin
-    rd_list_r    <= rd_pick;
-    rd_bank_r    <= bank_of(rd_cell);
-    rdata_list_r <= rd_list_r;
-    rdata_port_r <= port_of(rd_list_r);
-    rdata_cls_r  <= cls_of(rd_list_r);
-    rdata_r      <= desc_t'(bank_rdata[rd_bank_r]);
+    rd_list_r         <= rd_pick;
+    rd_port_r         <= port_of(rd_pick);
+    rd_cls_r          <= cls_of(rd_pick);
+    rd_bank_r         <= bank_of(rd_cell);
+    rdata_list_r      <= rd_list_r;
+    rdata_port_r      <= rd_port_r;
+    rdata_cls_r       <= rd_cls_r;
+    rdata_r           <= rd_desc;
+    rdata_enq_count_r <= sel_enq_count;
+    rdata_deq_count_r <= sel_deq_count;
+    rdata_left_r      <= leaves_at(posted_deq, posted_src, posted_stamp, rd_port_r, rd_src,
+                                   rd_desc.stamp);
+    rdata_single_r    <= (rd_desc.cell0 == sel_tail);
   end
 
   // ===========================================================================
-  // Apply: one enqueue or one read head per cycle
+  // Enqueue
   // ===========================================================================
-  // A read head goes first. The stamp compare and the list lookups all start
-  // from registers, so a dequeue of this cycle only gates register loads.
-  logic                          use_rd;
-  logic [LIST_W-1:0]             enq_list;
-  logic [LIST_W-1:0]             u_list;
-  logic [PORT_IW-1:0]            u_port;
-  logic [1:0]                    u_cls;
-  desc_t                         u_desc;
-  logic [SRC_IW-1:0]             u_src;
-  logic [STAMP_W-1:0]            u_enq_count;
-  logic [STAMP_W-1:0]            u_deq_count;
-  logic [STAMP_W-1:0]            u_enq_next;
-  logic [STAMP_W-1:0]            u_stamp;
-  logic                          u_reached;
-  logic                          u_leaves_now;
-  logic                          u_elig;
-  desc_t                         u_out;
-  logic [CELL_W-1:0]             u_tail;
-  logic                          u_read_single;
-  logic                          u_bank_blocked;
+  // An enqueue to an empty list, or to a list whose only descriptor may leave
+  // in this cycle, needs the head flops, which a read applied in this cycle
+  // holds. Any other enqueue writes the tail's RAM entry.
+  logic                          enq_empty;
+  logic                          enq_single;
+  logic                          enq_bypass;
+  logic                          enq_blocked;
   logic                          ram_write;
+  logic [STAMP_W-1:0]            enq_stamp;
+  logic                          enq_elig;
+  desc_t                         enq_out;
 
-  assign use_rd   = rdata_valid_r;
-  assign enq_list = list_of(stage_port, stage_cls);
-  assign u_list   = use_rd ? rdata_list_r : enq_list;
-  assign u_port   = use_rd ? rdata_port_r : PORT_IW'(stage_port);
-  assign u_cls    = use_rd ? rdata_cls_r : stage_cls;
-  assign u_desc   = use_rd ? rdata_r : stage_desc;
-  assign u_src    = src_index(u_desc.stamp_src);
-
-  // Posted counts of the descriptor's port and source
-  assign u_enq_count = count_of(p_enq_r, u_port, u_src);
-  assign u_deq_count = count_of(p_deq_r, u_port, u_src);
-  assign u_enq_next  = u_enq_count + 1'b1;
-
-  // An enqueued request or completion takes P_enq, a posted TLP the count
-  // after itself, which is P_deq once it has left
-  always_comb begin
-    if (use_rd) begin
-      u_stamp = u_desc.stamp;
-    end else if (u_cls == CLS_P) begin
-      u_stamp = u_enq_next;
-    end else begin
-      u_stamp = u_enq_count;
-    end
-  end
-
-  // Reached once P_deq is no further behind the stamp than P_enq is. A posted
-  // TLP of the same source leaving in this cycle is seen through its stamp.
-  assign u_reached    = STAMP_W'(u_deq_count - u_stamp) <= STAMP_W'(u_enq_count - u_stamp);
-  assign u_leaves_now = posted_deq[u_port] && posted_src[u_port] == u_src &&
-                        posted_stamp[u_port] == u_stamp;
-  assign u_elig       = (u_cls == CLS_P) || (u_cls == CLS_CPL && u_desc.ro) || u_reached ||
-                        u_leaves_now;
-
-  always_comb begin
-    u_out       = u_desc;
-    u_out.stamp = u_stamp;
-  end
-
-  // Target list
-  assign u_tail        = tail_r[u_list];
-  assign u_read_single = (u_desc.cell0 == u_tail);
+  assign enq_empty  = empty[enq_list];
+  assign enq_single = head_valid_r[enq_list] && single_r[enq_list];
+  assign enq_bypass = enq_empty || enq_single;
 
   // A write waits for the reads of its bank that were pending when it was
-  // accepted, so the slot of a read is never rewritten before it is read,
-  // even after its cell has been freed and reused. A read requested later
-  // cannot name the written slot, because its cell is freed after the
-  // dequeue and reaches a tail only through the stage, behind this write.
+  // first chosen, so the entry of a read is never rewritten before it is
+  // read, even after its cell has been freed and reused. A read requested
+  // later cannot name the written entry, because its cell is freed after the
+  // dequeue and can reach a tail only by an enqueue after this one.
   logic [NL-1:0]                 blocker_r;
-  logic [NL-1:0]                 blocking;
-  logic [NL-1:0]                 rd_grant;
+  logic [NL-1:0]                 blockers;
 
-  logic [BANK_W-1:0]             enq_tail_bank;
-  logic                          enq_empty;
-
-  assign enq_tail_bank = bank_of(tail_r[enq_list]);
-  assign enq_empty     = empty[enq_list];
+  assign blockers = enq_first ? pend_r : blocker_r;
 
   always_comb begin
+    enq_blocked = 1'b0;
     for (int l = 0; l < NL; l++) begin
-      blocking[l] = blocker_r[l] && bank_of(head_desc_r[l].cell0) == enq_tail_bank &&
-                    stage_valid && !enq_empty;
+      enq_blocked |= blockers[l] && bank_of(head_desc_r[l].cell0) == bank_of(sel_tail);
     end
-  end
-
-  assign u_bank_blocked = (blocking != '0);
-  assign take_enq       = !use_rd && stage_valid && !u_bank_blocked;
-  assign ram_write = take_enq && !enq_empty;
-
-  // A read gives way to a write of its bank
-  assign rd_issue  = rd_first_any[LIST_W] && !starve_r &&
-                     !(ram_write && bank_of(rd_cell) == bank_of(u_tail));
-
-  always_comb begin
-    rd_grant = '0;
-    rd_grant[rd_pick] = rd_issue;
+    enq_blocked = enq_blocked && !enq_empty;
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      blocker_r <= '0;
-    end else if (o_enq_ready != '0) begin
-      blocker_r <= pend_r & ~rd_grant;
-    end else begin
-      blocker_r <= blocker_r & ~rd_grant;
-    end
+    blocker_r <= blockers & ~rd_grant;
   end
 
+  assign take_enq  = enq_valid && !rd_valid_r && !(enq_bypass && rdata_valid_r) && !enq_blocked;
+  assign ram_write = take_enq && !enq_empty;
+
+  // A request or completion takes P_enq as its stamp, a posted TLP the count
+  // after itself, which is P_deq once it has left
+  assign enq_stamp = (enq_cls == CLS_P) ? sel_enq_next : sel_enq_count;
+  assign enq_elig  = (enq_cls == CLS_P) || (enq_cls == CLS_CPL && enq_desc.ro) ||
+                     sel_deq_count == sel_enq_count ||
+                     leaves_at(posted_deq, posted_src, posted_stamp, enq_port, enq_src,
+                               sel_enq_count);
+
+  always_comb begin
+    enq_out       = enq_desc;
+    enq_out.stamp = enq_stamp;
+  end
+
+  // A read is skipped in the cycle after an enqueue waited for one, so
+  // enqueues keep at least every second cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       starve_r <= 1'b0;
     end else begin
-      starve_r <= stage_valid && use_rd && !u_bank_blocked;
+      starve_r <= enq_valid && !enq_blocked && (rd_valid_r || (enq_bypass && rdata_valid_r));
     end
   end
+
+  // A read gives way to a write of its bank
+  assign rd_issue = rd_first_any[LIST_W] && !starve_r &&
+                    !(ram_write && bank_of(rd_cell) == bank_of(sel_tail));
+
+  // ===========================================================================
+  // Read head
+  // ===========================================================================
+  // Reached once P_deq is no further behind the stamp than P_enq is
+  logic                          use_rd;
+  logic                          rd_elig;
+
+  assign use_rd  = rdata_valid_r;
+  assign rd_elig = (rdata_cls_r == CLS_P) || (rdata_cls_r == CLS_CPL && rdata_r.ro) ||
+                   STAMP_W'(rdata_deq_count_r - rdata_r.stamp) <=
+                     STAMP_W'(rdata_enq_count_r - rdata_r.stamp) ||
+                   rdata_left_r ||
+                   leaves_at(posted_deq, posted_src, posted_stamp, rdata_port_r,
+                             src_index(rdata_r.stamp_src), rdata_r.stamp);
+
+  // One descriptor loads heads in a cycle, from the read or the enqueue
+  desc_t                         load_desc;
+  logic                          load_elig;
+
+  assign load_desc = use_rd ? rdata_r : enq_out;
+  assign load_elig = use_rd ? rd_elig : enq_elig;
 
   // ===========================================================================
   // Descriptor RAM
@@ -403,7 +444,7 @@ module csw_queue
     logic bank_write;
 
     assign bank_read  = rd_issue && bank_of(rd_cell) == BANK_W'(b);
-    assign bank_write = ram_write && bank_of(u_tail) == BANK_W'(b);
+    assign bank_write = ram_write && bank_of(sel_tail) == BANK_W'(b);
 
     csw_ram_sp #(
       .DEPTH (ROWS),
@@ -412,8 +453,8 @@ module csw_queue
       .i_clk   (i_clk),
       .i_ce    (bank_read || bank_write),
       .i_we    (bank_write),
-      .i_addr  (bank_read ? row_of(rd_cell) : row_of(u_tail)),
-      .i_wdata (u_out),
+      .i_addr  (bank_read ? row_of(rd_cell) : row_of(sel_tail)),
+      .i_wdata (enq_out),
       .o_rdata (bank_rdata[b])
     );
 
@@ -465,15 +506,16 @@ module csw_queue
         // A head once eligible stays so, because the modular compare could
         // flicker after 2^STAMP_W posted TLPs pass a request held for credits
         if (load[l]) begin
-          elig_r[l] <= u_elig;
+          elig_r[l] <= load_elig;
         end else if (reached_now[l]) begin
           elig_r[l] <= 1'b1;
         end
 
-        if (hit_rd[l]) begin
-          single_r[l] <= u_read_single;
-        end else if (hit_enq[l]) begin
+        // An enqueue behind a head read in the same cycle leaves two
+        if (hit_enq[l]) begin
           single_r[l] <= empty[l] || (single_r[l] && deq[l]);
+        end else if (hit_rd[l]) begin
+          single_r[l] <= rdata_single_r;
         end
 
         fetch_r[l] <= (fetch_r[l] && !hit_rd[l]) || fetch_start[l];
@@ -485,10 +527,10 @@ module csw_queue
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NL; l++) begin
       if (load[l]) begin
-        head_desc_r[l] <= u_out;
+        head_desc_r[l] <= load_desc;
       end
       if (hit_enq[l]) begin
-        tail_r[l] <= u_desc.cell0;
+        tail_r[l] <= enq_desc.cell0;
       end
     end
   end
@@ -503,8 +545,8 @@ module csw_queue
     end else begin
       for (int e = 0; e < PORTS; e++) begin
         for (int s = 0; s < NSRC; s++) begin
-          if (take_enq && u_cls == CLS_P && u_port == PORT_IW'(e) && u_src == SRC_IW'(s)) begin
-            p_enq_r[e][s] <= u_enq_next;
+          if (take_enq && enq_cls == CLS_P && enq_port == PORT_IW'(e) && enq_src == SRC_IW'(s)) begin
+            p_enq_r[e][s] <= sel_enq_next;
           end
           if (posted_deq[e] && posted_src[e] == SRC_IW'(s)) begin
             p_deq_r[e][s] <= posted_stamp[e];
@@ -550,8 +592,8 @@ module csw_queue
       load[l] |-> !(head_valid_r[l] && !deq[l]) && !pend_r[l]);
     a_single_is_tail : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid_r[l] |-> single_r[l] == (head_desc_r[l].cell0 == tail_r[l]));
-    a_one_enq_per_list : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hit_enq[l] |-> !hit_rd[l]);
+    a_enq_beside_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hit_enq[l] && hit_rd[l] |-> ram_write);
   end
 
   for (genvar e = 0; e < PORTS; e++) begin : g_port_chk
@@ -561,10 +603,14 @@ module csw_queue
         p_deq_r[e][posted_src[e]] + 1'b1 == posted_stamp[e]);
   end
 
-  a_one_apply : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(take_enq && use_rd));
+  a_no_enq_in_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_enq |-> !rd_valid_r && !(use_rd && enq_bypass));
+  a_one_load : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(load));
   a_write_not_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ram_write |-> !u_bank_blocked);
+    ram_write |-> !enq_blocked);
+  a_enq_taken : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((o_enq_ready & i_enq_valid) != '0) == take_enq);
   a_blocker_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (blocker_r & ~pend_r) == '0);
   a_read_needs_data : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -574,18 +620,9 @@ module csw_queue
   a_deq_eligible : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_deq & ~o_head_eligible) == '0);
 
-  // Shadow lists hold every queued descriptor with its enqueue order and its
-  // stamp before wrapping, and the stage holds what was accepted and not yet
-  // applied. Each edge checks the state first, then updates.
-  typedef struct {
-    int              source;
-    longint unsigned order;
-    logic [PORT_W-1:0] port;
-    logic [1:0]      cls;
-    desc_t           desc;
-  } accepted_t;
-
-  accepted_t           stage_q[$];
+  // Shadow lists hold every queued descriptor with its enqueuer, that
+  // enqueuer's sequence number and its stamp before wrapping. Each edge
+  // checks the state first, then updates.
   desc_t               shadow_q[NL][$];
   longint unsigned     shadow_seq[NL][$];
   longint unsigned     shadow_full[NL][$];
@@ -594,15 +631,10 @@ module csw_queue
   longint unsigned     enq_seq;
   longint unsigned     enq_total[PORTS][NSRC];
   longint unsigned     accepted_count[NE];
-  longint unsigned     applied_count;
-  longint unsigned     accepted_all;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enq_seq       <= 0;
-      applied_count <= 0;
-      accepted_all  <= 0;
-      stage_q.delete();
+      enq_seq <= 0;
       for (int l = 0; l < NL; l++) begin
         shadow_q[l].delete();
         shadow_seq[l].delete();
@@ -619,16 +651,6 @@ module csw_queue
         accepted_count[i] <= 0;
       end
     end else begin
-
-      // Nothing lost or duplicated between the enqueuers and the lists
-      a_stage_count : assert (stage_q.size() == int'(stage_valid) &&
-                              accepted_all == applied_count + longint'(stage_valid));
-      if (stage_valid && stage_q.size() != 0) begin
-        automatic desc_t unstamped = stage_q[0].desc;
-        unstamped.stamp = '0;
-        a_stage_content : assert (stage_q[0].port == stage_port && stage_q[0].cls == stage_cls &&
-                                  unstamped == stage_desc);
-      end
 
       // Order, nothing lost
       for (int l = 0; l < NL; l++) begin
@@ -694,35 +716,28 @@ module csw_queue
         end
       end
 
-      // The applied enqueue joins its list at the tail
-      if (take_enq && stage_q.size() != 0) begin
-        automatic accepted_t entry = stage_q.pop_front();
-        automatic int        e     = int'(entry.port);
-        automatic logic [SRC_IW-1:0] s = src_index(entry.desc.stamp_src);
-        a_apply_is_stage : assert (entry.desc.cell0 == u_out.cell0 && int'(enq_list) ==
-                                   e * NUM_CLS + int'(entry.cls));
-        shadow_q[enq_list].push_back(u_out);
-        shadow_seq[enq_list].push_back(enq_seq);
-        shadow_full[enq_list].push_back((entry.cls == CLS_P) ? enq_total[e][s] + 1
-                                                             : enq_total[e][s]);
-        shadow_source[enq_list].push_back(entry.source);
-        shadow_order[enq_list].push_back(entry.order);
-        if (entry.cls == CLS_P) begin
-          enq_total[e][s] <= enq_total[e][s] + 1;
-        end
-        applied_count <= applied_count + 1;
-      end
-      enq_seq <= enq_seq + 1;
-
-      // Accepted enqueues enter the stage
+      // The accepted enqueue joins its list at the tail
       for (int i = 0; i < NE; i++) begin
         if (i_enq_valid[i] && o_enq_ready[i]) begin
-          stage_q.push_back('{source: i, order: accepted_count[i], port: i_enq_port[i],
-                              cls: i_enq_cls[i], desc: i_enq_desc[i]});
+          automatic logic [SRC_IW-1:0] s = src_index(i_enq_desc[i].stamp_src);
+          automatic int                e = int'(i_enq_port[i]);
+          automatic desc_t             unstamped = enq_out;
+          unstamped.stamp = i_enq_desc[i].stamp;
+          a_enq_is_chosen : assert (unstamped == i_enq_desc[i] && int'(enq_list) ==
+                                    e * NUM_CLS + int'(i_enq_cls[i]));
+          shadow_q[enq_list].push_back(enq_out);
+          shadow_seq[enq_list].push_back(enq_seq);
+          shadow_full[enq_list].push_back((i_enq_cls[i] == CLS_P) ? enq_total[e][s] + 1
+                                                                  : enq_total[e][s]);
+          shadow_source[enq_list].push_back(i);
+          shadow_order[enq_list].push_back(accepted_count[i]);
+          if (i_enq_cls[i] == CLS_P) begin
+            enq_total[e][s] <= enq_total[e][s] + 1;
+          end
           accepted_count[i] <= accepted_count[i] + 1;
-          accepted_all      <= accepted_all + 1;
         end
       end
+      enq_seq <= enq_seq + 1;
     end
   end
 `endif
