@@ -172,37 +172,45 @@ the store: the entry of a queued TLP's head cell holds the descriptor queued
 behind it. An enqueue behind a non-empty list is one RAM write, at the entry of
 the tail cell, and a dequeue is one RAM read, at the entry of the head cell.
 
-Enqueues pass through one stage register for the whole queue, and one apply
-step per cycle takes either that stage or a next head read from the RAM. The
-apply step stamps the descriptor, writes the RAM or loads the head flops, and
-decides eligibility, all from registered state. A dequeue (``i_deq``) only
-gates register loads, so the egress's launch decision is not followed by any
-queue logic in the same cycle.
+One enqueue is chosen per cycle for the whole queue, and one descriptor per
+cycle loads a head, either that enqueue or a next head read from the RAM. The
+posted-count multiplexers and the tail lookup are shared in the same way.
+Every decision starts from registered state or from the enqueue inputs. A
+dequeue (``i_deq``) only gates register loads, so the egress's launch decision
+is followed by no queue logic in the same cycle.
 
 4.2 Enqueue
 -----------
 
-The six enqueuers are served by round robin into the stage register, at most
-one per cycle. ``o_enq_ready`` is high for the chosen enqueuer when the stage
-is empty or applied in that cycle, so ready depends on valid, and an enqueuer
-holds its request stable until ready. An enqueuer waiting for the stage is
-taken before any other enqueuer is taken twice. The order of each enqueuer's
-TLPs, and the order between enqueuers, is the order of acceptance.
+The six enqueuers are served by round robin, at most one per cycle.
+``o_enq_ready`` is high for the chosen enqueuer when its enqueue is taken, so
+ready depends on valid, and an enqueuer holds its request stable until ready.
+A chosen enqueuer that is not taken stays chosen, and an enqueuer waiting is
+taken before any other enqueuer is taken twice. The order of the TLPs of each
+enqueuer, and the order between enqueuers, is the order in which they are
+taken.
 
-The stage is applied in the cycle after acceptance at the earliest. A
-non-posted or completion descriptor takes ``P_enq`` of its port and source as
-its stamp, and a posted descriptor takes ``P_enq + 1``, the count after
-itself, which ``P_enq`` becomes. An enqueue to a list that is empty after this
-cycle's dequeue loads the head flops, so the head is valid two cycles after
-acceptance. Any other enqueue writes the tail's RAM entry. An enqueue to a
-list whose only descriptor is dequeued in the apply cycle does both.
+A taken enqueue is applied in the same cycle. A non-posted or completion
+descriptor takes ``P_enq`` of its port and source as its stamp, and a posted
+descriptor takes ``P_enq + 1``, the count after itself, which ``P_enq``
+becomes. An enqueue to a list that is empty after this cycle's dequeue loads
+the head flops, so the head is valid in the next cycle. Any other enqueue
+writes the tail's RAM entry. An enqueue to a list whose only descriptor is
+dequeued in that cycle does both.
 
-The enqueue rate is one TLP per cycle for the queue as a whole, through the
-bypass, while no next head is read. A next head read from the RAM takes the
-apply step first. In the cycle after the stage has waited for one, no read is
-issued, so an enqueue is applied in at least every second cycle while reads
-are waiting. A TLP that passes through the RAM uses the apply step twice, so
-the queue sustains between one half and one TLP per cycle.
+An enqueue is not taken in the following cycles:
+
+* a cycle in which a next-head read is in flight, because the read uses the
+  posted-count multiplexers and the tail lookup,
+* a cycle in which a read head is loaded, for an enqueue to an empty list or
+  to a list holding one descriptor,
+* a cycle in which its RAM write waits for a read of the same bank
+  (section 4.3).
+
+The enqueue rate is therefore one TLP per cycle for the queue as a whole while
+no next head is read, and each next-head read takes one or two enqueue
+cycles. In the cycle after an enqueue has waited for a read, no read is
+issued, so enqueues keep at least every second cycle while reads are waiting.
 
 4.3 Dequeue and Next Head
 -------------------------
@@ -211,29 +219,31 @@ A dequeue clears the head's valid flag. A list holds one descriptor when its
 head cell equals its tail cell, and it is then empty. Otherwise the dequeue
 registers a read request for the list. One request per cycle is read, by round
 robin over the fifteen lists. The old head stays in the flops as the read
-address until the next head is loaded. The read data is registered and then
-applied, so the next head is valid four cycles after the dequeue when no other
-read is ahead of it. One list therefore launches at most every fourth cycle,
-except through the bypass. Under load a read waits for at most one round of
-the other lists, and for every second cycle while enqueues are waiting.
+address until the next head is loaded. In the cycle the data leaves the macro
+its posted counts are selected, and both are registered and loaded into the
+head in the cycle after, so the next head is valid four cycles after the
+dequeue when no other read is ahead of it. One list therefore launches at
+most every fourth cycle, except through the bypass. Under load a read waits
+for at most one round of the other lists, and for every second cycle while
+enqueues are waiting.
 
 A read and a write of the same bank in one cycle are not possible, because the
 macros have one port. The read gives way and is retried. A cell can be freed
 after its TLP has been dequeued and reused for a new TLP while the read of its
 entry is still waiting, so the new TLP's successor could overwrite that entry.
-The stage therefore waits, before a RAM write, for every read of the same bank
-that was pending when the stage was accepted. A read requested later cannot
-name the written entry, because its cell is freed after the dequeue and can
-reach a tail only through the stage, behind the waiting write.
+A RAM write therefore waits for every read of the same bank that was pending
+when its enqueue was first chosen. A read requested later cannot name the
+written entry, because its cell is freed after the dequeue and can reach a
+tail only through an enqueue taken after the waiting one.
 
 4.4 Posted Stamps and Eligibility
 ---------------------------------
 
 For each egress port e and source s the queue counts posted TLPs enqueued
 (``P_enq[e][s]``) and posted TLPs that have left the posted list
-(``P_deq[e][s]``, launched or flushed), modulo 2^11. A posted head's stamp is
-therefore ``P_deq + 1`` of its source, and its departure sets ``P_deq`` to its
-stamp. A non-posted or completion descriptor with stamp S is eligible when
+(``P_deq[e][s]``, launched or flushed), modulo 2^11. Because a posted
+descriptor is stamped with the count after itself, a posted head's stamp is
+``P_deq + 1`` of its source, and its departure sets ``P_deq`` to its stamp. A non-posted or completion descriptor with stamp S is eligible when
 ``(P_deq - S) mod 2^11 <= (P_enq - S) mod 2^11`` for its ``stamp_src``, or
 when it is a completion with ``ro`` set. This is the same condition as
 ``(P_enq - S) >= (P_enq - P_deq)``, and it is exact because fewer than 2^11
@@ -242,11 +252,11 @@ always eligible. A test for equality of ``P_deq`` and the stamp alone is
 wrong, because ``P_deq`` moves past the stamp while the head waits for
 credits.
 
-The condition is evaluated once, in the apply step that loads the head, with
-``P_deq`` as registered and a posted TLP of the same source leaving in that
-cycle seen through its stamp. While the head waits, it becomes eligible in
-the cycle after the posted TLP of its source and port whose stamp equals its
-own stamp leaves. That is the only step at which the condition can turn true,
+The condition is evaluated once for each head, from the counts selected when
+its descriptor is stamped or read, and a posted TLP of the same source leaving
+before the head is loaded is seen through its stamp. While the head waits, it
+becomes eligible in the cycle after the posted TLP of its source and port whose
+stamp equals its own stamp leaves. That is the only step at which the condition can turn true,
 because ``P_deq`` advances by one per departure and enqueues move both sides of
 the condition together. Eligibility is registered with the head, so
 ``o_head_eligible`` is valid in the cycle the head is valid and follows a
@@ -263,16 +273,15 @@ table, for a queue with no other enqueue or read in progress.
 ================================================ =============================
 Event in cycle t                                 Result
 ================================================ =============================
-Enqueue accepted, list empty after the dequeue   Head valid in t+2, eligible
-of t+1                                           if reached
+Enqueue taken, list empty after the dequeue of t Head valid in t+1, eligible
+                                                 if reached
 Dequeue, list holds more than one descriptor     Next head valid in t+4
 Dequeue of a posted head                         Waiting heads of its source
-                                                 and port reached in t+1
-Enqueue accepted in t, another in t+1            Both applied, one per cycle
+                                                 and port eligible in t+1
 ================================================ =============================
 
-The stage adds one cycle to the idle path of the budget in section 3: the
-head is valid in cycle 6 and the first egress beat in cycle 10.
+The idle path of the budget in section 3 is unchanged: the head is valid in
+cycle 5 and the first egress beat in cycle 9.
 
 4.6 Flush Rules
 ---------------

@@ -327,6 +327,12 @@ module csw_queue
     return deqs[port] && srcs[port] == src && stamps[port] == stamp;
   endfunction
 
+  // Shared by the read in flight and the enqueue
+  logic                          sel_leaves;
+
+  assign sel_leaves = leaves_at(posted_deq, posted_src, posted_stamp, sel_port, sel_src,
+                                rd_valid_r ? rd_desc.stamp : sel_enq_count);
+
   always_ff @(posedge i_clk) begin
     rd_list_r         <= rd_pick;
     rd_port_r         <= port_of(rd_pick);
@@ -338,8 +344,7 @@ module csw_queue
     rdata_r           <= rd_desc;
     rdata_enq_count_r <= sel_enq_count;
     rdata_deq_count_r <= sel_deq_count;
-    rdata_left_r      <= leaves_at(posted_deq, posted_src, posted_stamp, rd_port_r, rd_src,
-                                   rd_desc.stamp);
+    rdata_left_r      <= sel_leaves;
     rdata_single_r    <= (rd_desc.cell0 == sel_tail);
   end
 
@@ -391,9 +396,7 @@ module csw_queue
   // after itself, which is P_deq once it has left
   assign enq_stamp = (enq_cls == CLS_P) ? sel_enq_next : sel_enq_count;
   assign enq_elig  = (enq_cls == CLS_P) || (enq_cls == CLS_CPL && enq_desc.ro) ||
-                     sel_deq_count == sel_enq_count ||
-                     leaves_at(posted_deq, posted_src, posted_stamp, enq_port, enq_src,
-                               sel_enq_count);
+                     sel_deq_count == sel_enq_count || sel_leaves;
 
   always_comb begin
     enq_out       = enq_desc;
@@ -721,9 +724,11 @@ module csw_queue
         if (i_enq_valid[i] && o_enq_ready[i]) begin
           automatic logic [SRC_IW-1:0] s = src_index(i_enq_desc[i].stamp_src);
           automatic int                e = int'(i_enq_port[i]);
-          automatic desc_t             unstamped = enq_out;
-          unstamped.stamp = i_enq_desc[i].stamp;
-          a_enq_is_chosen : assert (unstamped == i_enq_desc[i] && int'(enq_list) ==
+          automatic desc_t             unstamped = i_enq_desc[i];
+          automatic desc_t             chosen    = enq_out;
+          unstamped.stamp = '0;
+          chosen.stamp    = '0;
+          a_enq_is_chosen : assert (unstamped == chosen && int'(enq_list) ==
                                     e * NUM_CLS + int'(i_enq_cls[i]));
           shadow_q[enq_list].push_back(enq_out);
           shadow_seq[enq_list].push_back(enq_seq);

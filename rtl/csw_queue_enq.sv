@@ -56,7 +56,12 @@ module csw_queue_enq
 
   assign o_port  = i_enq_port[pick];
   assign o_cls   = i_enq_cls[pick];
-  assign o_desc  = i_enq_desc[pick];
+  // The queue writes the stamp, so none is passed on
+  always_comb begin
+    o_desc       = i_enq_desc[pick];
+    o_desc.stamp = '0;
+  end
+
   assign o_first = !held_r;
 
   always_comb begin
