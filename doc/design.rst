@@ -190,10 +190,9 @@ taken before any other enqueuer is taken twice. The order of the TLPs of each
 enqueuer, and the order between enqueuers, is the order in which they are
 taken.
 
-A taken enqueue is applied in the same cycle. A non-posted or completion
-descriptor takes ``P_enq`` of its port and source as its stamp, and a posted
-descriptor takes ``P_enq + 1``, the count after itself, which ``P_enq``
-becomes. An enqueue to a list that is empty after this cycle's dequeue loads
+A taken enqueue is applied in the same cycle. Every descriptor takes
+``P_enq`` of its port and source as its stamp, and a posted one then advances
+``P_enq``. An enqueue to a list that is empty after this cycle's dequeue loads
 the head flops, so the head is valid in the next cycle. Any other enqueue
 writes the tail's RAM entry. An enqueue to a list whose only descriptor is
 dequeued in that cycle does both.
@@ -241,9 +240,9 @@ tail only through an enqueue taken after the waiting one.
 
 For each egress port e and source s the queue counts posted TLPs enqueued
 (``P_enq[e][s]``) and posted TLPs that have left the posted list
-(``P_deq[e][s]``, launched or flushed), modulo 2^11. Because a posted
-descriptor is stamped with the count after itself, a posted head's stamp is
-``P_deq + 1`` of its source, and its departure sets ``P_deq`` to its stamp. A non-posted or completion descriptor with stamp S is eligible when
+(``P_deq[e][s]``, launched or flushed), modulo 2^11. A posted head's stamp
+equals ``P_deq`` of its source, and its departure sets ``P_deq`` to its stamp
+plus one. A non-posted or completion descriptor with stamp S is eligible when
 ``(P_deq - S) mod 2^11 <= (P_enq - S) mod 2^11`` for its ``stamp_src``, or
 when it is a completion with ``ro`` set. This is the same condition as
 ``(P_enq - S) >= (P_enq - P_deq)``, and it is exact because fewer than 2^11
@@ -255,10 +254,10 @@ credits.
 The condition is evaluated once for each head, from the counts selected when
 its descriptor is stamped or read, and a posted TLP of the same source leaving
 before the head is loaded is seen through its stamp. While the head waits, it
-becomes eligible in the cycle after the posted TLP of its source and port whose
-stamp equals its own stamp leaves. That is the only step at which the condition can turn true,
-because ``P_deq`` advances by one per departure and enqueues move both sides of
-the condition together. Eligibility is registered with the head, so
+becomes eligible in the cycle after the departure that brings ``P_deq`` of its
+source and port to its own stamp. That is the only step at which the
+condition can turn true, because ``P_deq`` advances by one per departure and
+enqueues move both sides of the condition together. Eligibility is registered with the head, so
 ``o_head_eligible`` is valid in the cycle the head is valid and follows a
 posted departure in cycle t in cycle t+1. A head once eligible stays eligible,
 which also covers a request held back by its own credits while more than 2^11

@@ -95,6 +95,16 @@ module csw_queue
     return by_src[0];
   endfunction
 
+  // Count plus one with every carry as its own AND tree, because the
+  // increment sits behind the enqueue choice and the count multiplexers
+  function automatic logic [STAMP_W-1:0] increment(input logic [STAMP_W-1:0] count);
+    logic [STAMP_W-1:0] next;
+    for (int i = 0; i < STAMP_W; i++) begin
+      next[i] = count[i] ^ (&(count | ~STAMP_W'((1 << i) - 1)));
+    end
+    return next;
+  endfunction
+
   // Lowest set bit of a list vector as {found, index}, as a tree
   function automatic logic [LIST_W:0] first_set(input logic [NL-1:0] bits);
     logic [LIST_PAD-1:0]             found;
@@ -177,13 +187,13 @@ module csw_queue
   // Posted head of each port
   logic [PORTS-1:0]                posted_deq;
   logic [PORTS-1:0][SRC_IW-1:0]    posted_src;
-  logic [PORTS-1:0][STAMP_W-1:0]   posted_stamp;
+  logic [PORTS-1:0][STAMP_W-1:0]   posted_after;     // P_deq once the posted head has left
 
   always_comb begin
     for (int e = 0; e < PORTS; e++) begin
       posted_deq[e]   = deq[e*NUM_CLS+POSTED];
       posted_src[e]   = src_index(head_desc_r[e*NUM_CLS+POSTED].stamp_src);
-      posted_stamp[e] = head_desc_r[e*NUM_CLS+POSTED].stamp;
+      posted_after[e] = increment(head_desc_r[e*NUM_CLS+POSTED].stamp);
     end
   end
 
@@ -314,10 +324,10 @@ module csw_queue
   assign sel_list      = rd_valid_r ? rd_list_r : enq_list;
   assign sel_enq_count = count_of(p_enq_r, sel_port, sel_src);
   assign sel_deq_count = count_of(p_deq_r, sel_port, sel_src);
-  assign sel_enq_next  = sel_enq_count + 1'b1;
+  assign sel_enq_next  = increment(sel_enq_count);
   assign sel_tail      = tail_r[sel_list];
 
-  // A posted TLP leaving in this cycle whose stamp equals the given one
+  // A posted TLP leaving in this cycle that brings P_deq to the given stamp
   function automatic logic leaves_at(input logic [PORTS-1:0]              deqs,
                                      input logic [PORTS-1:0][SRC_IW-1:0]  srcs,
                                      input logic [PORTS-1:0][STAMP_W-1:0] stamps,
@@ -330,7 +340,7 @@ module csw_queue
   // Shared by the read in flight and the enqueue
   logic                          sel_leaves;
 
-  assign sel_leaves = leaves_at(posted_deq, posted_src, posted_stamp, sel_port, sel_src,
+  assign sel_leaves = leaves_at(posted_deq, posted_src, posted_after, sel_port, sel_src,
                                 rd_valid_r ? rd_desc.stamp : sel_enq_count);
 
   always_ff @(posedge i_clk) begin
@@ -377,13 +387,16 @@ module csw_queue
 
   assign blockers = enq_first ? pend_r : blocker_r;
 
+  logic [BANKS-1:0]              bank_blocked;
+
   always_comb begin
-    enq_blocked = 1'b0;
+    bank_blocked = '0;
     for (int l = 0; l < NL; l++) begin
-      enq_blocked |= blockers[l] && bank_of(head_desc_r[l].cell0) == bank_of(sel_tail);
+      bank_blocked[bank_of(head_desc_r[l].cell0)] |= blockers[l];
     end
-    enq_blocked = enq_blocked && !enq_empty;
   end
+
+  assign enq_blocked = bank_blocked[bank_of(sel_tail)] && !enq_empty;
 
   always_ff @(posedge i_clk) begin
     blocker_r <= blockers & ~rd_grant;
@@ -392,9 +405,8 @@ module csw_queue
   assign take_enq  = enq_valid && !rd_valid_r && !(enq_bypass && rdata_valid_r) && !enq_blocked;
   assign ram_write = take_enq && !enq_empty;
 
-  // A request or completion takes P_enq as its stamp, a posted TLP the count
-  // after itself, which is P_deq once it has left
-  assign enq_stamp = (enq_cls == CLS_P) ? sel_enq_next : sel_enq_count;
+  // Every descriptor takes P_enq as its stamp
+  assign enq_stamp = sel_enq_count;
   assign enq_elig  = (enq_cls == CLS_P) || (enq_cls == CLS_CPL && enq_desc.ro) ||
                      sel_deq_count == sel_enq_count || sel_leaves;
 
@@ -429,7 +441,7 @@ module csw_queue
                    STAMP_W'(rdata_deq_count_r - rdata_r.stamp) <=
                      STAMP_W'(rdata_enq_count_r - rdata_r.stamp) ||
                    rdata_left_r ||
-                   leaves_at(posted_deq, posted_src, posted_stamp, rdata_port_r,
+                   leaves_at(posted_deq, posted_src, posted_after, rdata_port_r,
                              src_index(rdata_r.stamp_src), rdata_r.stamp);
 
   // One descriptor loads heads in a cycle, from the read or the enqueue
@@ -486,13 +498,13 @@ module csw_queue
   end
 
   // A waiting head is reached when the last posted TLP of its source ahead
-  // of it leaves, whose stamp then equals its own
+  // of it leaves and P_deq becomes its stamp
   for (genvar l = 0; l < NL; l++) begin : g_reach
     localparam int E = l / NUM_CLS;
 
     assign reached_now[l] = posted_deq[E] &&
                             posted_src[E] == src_index(head_desc_r[l].stamp_src) &&
-                            posted_stamp[E] == head_desc_r[l].stamp;
+                            posted_after[E] == head_desc_r[l].stamp;
   end
 
   always_ff @(posedge i_clk) begin
@@ -552,7 +564,7 @@ module csw_queue
             p_enq_r[e][s] <= sel_enq_next;
           end
           if (posted_deq[e] && posted_src[e] == SRC_IW'(s)) begin
-            p_deq_r[e][s] <= posted_stamp[e];
+            p_deq_r[e][s] <= posted_after[e];
           end
         end
       end
@@ -600,10 +612,10 @@ module csw_queue
   end
 
   for (genvar e = 0; e < PORTS; e++) begin : g_port_chk
-    // A posted head's stamp is the departed count it leaves behind
+    // A posted head's stamp is the departed count of its source
     a_posted_stamp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid_r[e*NUM_CLS+POSTED] |->
-        p_deq_r[e][posted_src[e]] + 1'b1 == posted_stamp[e]);
+        p_deq_r[e][posted_src[e]] == head_desc_r[e*NUM_CLS+POSTED].stamp);
   end
 
   a_no_enq_in_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -732,8 +744,7 @@ module csw_queue
                                     e * NUM_CLS + int'(i_enq_cls[i]));
           shadow_q[enq_list].push_back(enq_out);
           shadow_seq[enq_list].push_back(enq_seq);
-          shadow_full[enq_list].push_back((i_enq_cls[i] == CLS_P) ? enq_total[e][s] + 1
-                                                                  : enq_total[e][s]);
+          shadow_full[enq_list].push_back(enq_total[e][s]);
           shadow_source[enq_list].push_back(i);
           shadow_order[enq_list].push_back(accepted_count[i]);
           if (i_enq_cls[i] == CLS_P) begin

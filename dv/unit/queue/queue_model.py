@@ -49,9 +49,9 @@ def reached(p_enq, p_deq, stamp):
 class QueueModel:
     """Lists per egress port and class, posted counts per egress port and source.
 
-    Enqueues take effect one after another. A request or completion takes
-    P_enq of its port and source as its stamp, and a posted TLP takes the count
-    after itself. Dequeues of a cycle take effect before its enqueues.
+    Enqueues take effect one after another, and each takes P_enq of its port
+    and source as its stamp before a posted TLP is counted. Dequeues of a cycle
+    take effect before its enqueues.
     """
 
     def __init__(self, ports):
@@ -80,9 +80,9 @@ class QueueModel:
         for port, cls, desc in enqueues:
             entry = dict(desc)
             src = self.source_index(desc["stamp_src"])
+            entry["stamp"] = self.p_enq[port][src]
             if cls == CLS_P:
                 self.p_enq[port][src] = (self.p_enq[port][src] + 1) % STAMP_MOD
-            entry["stamp"] = self.p_enq[port][src]
             self.lists[port][cls].append(entry)
             self.enqueued += 1
         for port, cls, desc in taken:
