@@ -193,7 +193,7 @@ module csw_queue
     for (int e = 0; e < PORTS; e++) begin
       posted_deq[e]   = deq[e*NUM_CLS+POSTED];
       posted_src[e]   = src_index(head_desc_r[e*NUM_CLS+POSTED].stamp_src);
-      posted_after[e] = increment(head_desc_r[e*NUM_CLS+POSTED].stamp);
+      posted_after[e] = head_desc_r[e*NUM_CLS+POSTED].stamp + 1'b1;
     end
   end
 
