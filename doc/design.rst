@@ -215,12 +215,12 @@ issued, so enqueues keep at least every second cycle while reads are waiting.
 -------------------------
 
 A dequeue clears the head's valid flag. A list holds one descriptor when its
-head cell equals its tail cell, and it is then empty. Otherwise the dequeue
-registers a read request for the list. One request per cycle is read, by round
-robin over the fifteen lists. The old head stays in the flops as the read
-address until the next head is loaded. In the cycle the data leaves the macro
-its posted counts are selected, and both are registered and loaded into the
-head in the cycle after, so the next head is valid four cycles after the
+head cell equals its tail cell, and a dequeue then empties it. Otherwise the
+dequeue registers a read request for the list. One request per cycle is read,
+by round robin over the fifteen lists. The old head stays in the flops as the
+read address until the next head is loaded. In the cycle the data leaves the
+macro its posted counts are selected, and both are registered and loaded into
+the head in the cycle after, so the next head is valid four cycles after the
 dequeue when no other read is ahead of it. One list therefore launches at
 most every fourth cycle, except through the bypass. Under load a read waits
 for at most one round of the other lists, and for every second cycle while
@@ -257,8 +257,8 @@ before the head is loaded is seen through its stamp. While the head waits, it
 becomes eligible in the cycle after the departure that brings ``P_deq`` of its
 source and port to its own stamp. That is the only step at which the
 condition can turn true, because ``P_deq`` advances by one per departure and
-enqueues move both sides of the condition together. Eligibility is registered with the head, so
-``o_head_eligible`` is valid in the cycle the head is valid and follows a
+enqueues move both sides of the condition together. Eligibility is
+registered with the head, so ``o_head_eligible`` is valid in the cycle the head is valid and follows a
 posted departure in cycle t in cycle t+1. A head once eligible stays eligible,
 which also covers a request held back by its own credits while more than 2^11
 posted TLPs pass it.
