@@ -66,24 +66,25 @@ module csw_ingress
   output ing_evt_t                               o_evt
 );
 
-  localparam int HALVES    = CELL_DW / BEAT_DW;
-  localparam int CNT_MAX   = 2 ** CELL_CNT_W - 1;
-  localparam int DW_MAX    = 2 ** LEN_W - 1;
-  localparam int UR_DWORDS = 3;
+  localparam int HALVES  = CELL_DW / BEAT_DW;
+  localparam int CNT_MAX = 2 ** CELL_CNT_W - 1;
+  localparam int DW_MAX  = 2 ** LEN_W - 1;
 
   // ===========================================================================
   // Declarations
   // ===========================================================================
   logic                     port_up;
   logic                     rx_fire;
-  logic [3:0]               beat_dw;
+  logic                     cell_end;
 
   // Beat stage
+  logic                     ready_r;
   logic                     p1_valid_r;
   logic                     p1_sop_r;
   logic                     p1_eop_r;
-  logic [3:0]               p1_dw_r;
+  logic [BEAT_DW-1:0]       p1_dwen_r;
   logic                     p1_cell_r;
+  logic                     p1_half_r;
   logic [WB_W-1:0]          p1_entry_r;
   logic [HDR_BITS-1:0]      hdr_r;
   logic                     phase_r;
@@ -101,7 +102,8 @@ module csw_ingress
   logic [LEN_W-1:0]         cur_implied_r;
 
   // Decode
-  hdr_info_t                info;
+  tlp_info_t                info;
+  cfg_info_t                cfg_info;
   logic [NEED_W-1:0]        need;
   logic [LEN_W-1:0]         implied_dw;
   logic                     convert;
@@ -112,8 +114,6 @@ module csw_ingress
   // Credits
   logic [NUM_CLS-1:0][HCRED_W-1:0] cr_hdr_r;
   logic [NUM_CLS-1:0][DCRED_W-1:0] cr_data_r;
-  logic [NUM_CLS-1:0][HCRED_W-1:0] avail_hdr_r;
-  logic [NUM_CLS-1:0][DCRED_W-1:0] avail_data_r;
   logic                     credit_ok;
   logic                     consume;
   logic                     overflow;
@@ -121,30 +121,34 @@ module csw_ingress
   // Slots
   logic [SLOT_W-1:0]        alloc_ptr_r;
   logic [SLOT_W-1:0]        free_ptr_r;
-  logic [SLOT_W:0]          slot_count_r;
-  hdr_info_t                sl_info_r      [SLOTS];
+  logic [SLOT_W-1:0]        slot_count_r;
+  logic [SLOT_W-1:0]        slot_count_nxt;
+  tlp_info_t                sl_info_r      [SLOTS];
   route_t                   sl_route_r     [SLOTS];
   logic [CELL_W-1:0]        sl_cell0_r     [SLOTS];
   logic [CELL_W-1:0]        sl_cell1_r     [SLOTS];
   logic [CELL_W-1:0]        sl_cell2_r     [SLOTS];
   logic [CELL_CNT_W-1:0]    sl_cells_r     [SLOTS];
-  logic [CELL_CNT_W-1:0]    sl_pending_r   [SLOTS];
+  logic [WB_W-1:0]          sl_pending_r   [SLOTS];
   logic [SLOTS-1:0]         sl_routed_r;
   logic [SLOTS-1:0]         sl_ended_r;
   logic [SLOTS-1:0]         sl_len_err_r;
   logic [SLOTS-1:0]         sl_abandon_r;
   logic [SLOTS-1:0]         sl_overflow_r;
+  logic [SLOTS-1:0]         sl_charged_r;
   logic [SLOTS-1:0]         sl_barrier_r;
   logic                     barrier_r;
+  logic                     barrier_nxt;
 
   // Cell buffer
-  logic [WB_W-1:0]          wb_tail;
-  logic [WB_W-1:0]          wb_count;
-  logic                     cell_end;
+  logic [WB_W-1:0]          fill_entry;
+  logic                     space_nxt;
   logic                     resolve;
+  logic                     drop_half;
   logic                     keep_cell;
   logic                     cell_first;
   logic [SLOT_W-1:0]        slot_now;
+  logic [3:0]               resolve_dw;
   logic                     app_gnt;
   logic [SLOT_W-1:0]        app_slot;
   logic                     app_first;
@@ -162,10 +166,20 @@ module csw_ingress
   logic                     d4_done;
   logic [PORT_W-1:0]        d4_port_r;
   logic [1:0]               d4_cls_r;
-  desc_t                    d4_desc_r;
+  logic [CELL_W-1:0]        d4_cell0_r;
+  logic [CELL_W-1:0]        d4_cell1_r;
+  logic [TLP_DW_W-1:0]      d4_dwords_r;
+  logic                     d4_tx_data_r;
+  logic                     d4_ro_r;
+  logic [1:0]               d4_ret_cls_r;
   logic [LEN_DCRED_W-1:0]   d4_ret_data_r;
-  cfg_req_t                 d4_cfg_req_r;
-  logic [UR_DWORDS*32-1:0]  d4_ur_hdr_r;
+  logic [15:0]              d4_req_id_r;
+  logic [7:0]               d4_tag_r;
+  logic                     d4_tag9_r;
+  logic                     d4_tag8_r;
+  logic [2:0]               d4_tc_r;
+  logic [2:0]               d4_attr_r;
+  logic [BUS_W-1:0]         d4_cpl_bus_r;
   logic [CELL_W-1:0]        d4_disc_cell0_r;
   logic [CELL_W-1:0]        d4_disc_cell1_r;
   logic [CELL_CNT_W-1:0]    d4_disc_cells_r;
@@ -185,25 +199,35 @@ module csw_ingress
   // ===========================================================================
   // Stream intake
   // ===========================================================================
-  // A beat is written into the cell buffer as it is transferred, and resolved
-  // (kept or skipped) one cycle later when its TLP's header has been checked.
-  assign p1_stall   = p1_valid_r && p1_sop_r && (barrier_r || (slot_count_r == (SLOT_W + 1)'(SLOTS)));
-  assign o_rx_ready = i_rst_n && port_up && !p1_stall && (wb_count != WB_W'(WB_DEPTH));
+  // Ready is registered from the next state, so the link layer sees a flop
+  // gated only by reset and link-up. A beat is written into the cell buffer
+  // as it is transferred, and resolved (kept or skipped) one cycle later when
+  // its TLP's header has been checked.
+  logic p1_valid_nxt;
+  logic p1_sop_nxt;
+  logic phase_nxt;
+  logic stall_nxt;
+
+  assign o_rx_ready = ready_r && port_up && i_rst_n;
   assign rx_fire    = i_rx_valid && o_rx_ready;
-  assign beat_dw    = count_dwords(i_rx_dwen);
   assign cell_end   = (HALVES == 1) || i_rx_eop || phase_r;
+  assign p1_stall   = p1_valid_r && p1_sop_r && (barrier_r || (slot_count_r == SLOT_W'(SLOTS)));
+
+  assign p1_valid_nxt = rx_fire || p1_stall;
+  assign p1_sop_nxt   = rx_fire ? i_rx_sop : p1_sop_r;
+  assign phase_nxt    = port_up && (rx_fire ? ((HALVES > 1) && !cell_end) : phase_r);
+  assign stall_nxt    = p1_valid_nxt && p1_sop_nxt
+                        && (barrier_nxt || (slot_count_nxt == SLOT_W'(SLOTS)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      ready_r    <= 1'b1;
       phase_r    <= 1'b0;
       p1_valid_r <= 1'b0;
     end else begin
-      if (!port_up) begin
-        phase_r <= 1'b0;
-      end else if (rx_fire) begin
-        phase_r <= (HALVES > 1) && !cell_end;
-      end
-      p1_valid_r <= rx_fire || p1_stall;
+      ready_r    <= !stall_nxt && space_nxt;
+      phase_r    <= phase_nxt;
+      p1_valid_r <= p1_valid_nxt;
     end
   end
 
@@ -211,9 +235,10 @@ module csw_ingress
     if (rx_fire) begin
       p1_sop_r   <= i_rx_sop;
       p1_eop_r   <= i_rx_eop;
-      p1_dw_r    <= beat_dw;
+      p1_dwen_r  <= i_rx_dwen;
       p1_cell_r  <= cell_end;
-      p1_entry_r <= wb_tail;
+      p1_half_r  <= phase_r;
+      p1_entry_r <= fill_entry;
     end
     if (rx_fire && i_rx_sop) begin
       hdr_r <= HDR_BITS'(i_rx_data);
@@ -237,6 +262,7 @@ module csw_ingress
     .i_bridge_cfg  (i_bridge_cfg),
     .i_port_up     (i_port_up),
     .o_info        (info),
+    .o_cfg         (cfg_info),
     .o_need        (need),
     .o_implied_dw  (implied_dw),
     .o_convert     (convert),
@@ -248,34 +274,35 @@ module csw_ingress
   // ===========================================================================
   // Receive credits
   // ===========================================================================
-  // Availability is registered against the limit one cycle old, which is safe
-  // because a limit only grows and the partner needs an UpdateFC to use it.
-  assign credit_ok = (avail_hdr_r[info.cls] != '0)
-                     && (DCRED_W'(need) <= avail_data_r[info.cls]);
-  assign consume   = parse && port_up && info.known && credit_ok;
-  assign overflow  = parse && port_up && info.known && !credit_ok;
+  // The class is chosen before the subtraction, so one subtractor per field
+  // serves the three classes.
+  logic [HCRED_W-1:0] sel_cr_hdr;
+  logic [DCRED_W-1:0] sel_cr_data;
+  logic [HCRED_W-1:0] avail_hdr;
+  logic [DCRED_W-1:0] avail_data;
+  logic [DCRED_W-1:0] data_sum;
+
+  assign sel_cr_hdr  = cr_hdr_r[info.cls];
+  assign sel_cr_data = cr_data_r[info.cls];
+  assign avail_hdr   = i_cl_hdr[info.cls] - sel_cr_hdr;
+  assign avail_data  = i_cl_data[info.cls] - sel_cr_data;
+  assign data_sum    = sel_cr_data + DCRED_W'(info.credits);
+  assign credit_ok   = (avail_hdr != '0) && (DCRED_W'(need) <= avail_data);
+  assign consume     = parse && port_up && info.known && credit_ok;
+  assign overflow    = parse && port_up && info.known && !credit_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cr_hdr_r     <= '0;
-      cr_data_r    <= '0;
-      avail_hdr_r  <= '0;
-      avail_data_r <= '0;
+      cr_hdr_r  <= '0;
+      cr_data_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CLS; c++) begin
         if (!port_up) begin
-          cr_hdr_r[c]     <= '0;
-          cr_data_r[c]    <= '0;
-          avail_hdr_r[c]  <= i_cl_hdr[c];
-          avail_data_r[c] <= i_cl_data[c];
+          cr_hdr_r[c]  <= '0;
+          cr_data_r[c] <= '0;
         end else if (consume && (info.cls == 2'(c))) begin
-          cr_hdr_r[c]     <= cr_hdr_r[c] + 1'b1;
-          cr_data_r[c]    <= cr_data_r[c] + DCRED_W'(info.credits);
-          avail_hdr_r[c]  <= i_cl_hdr[c] - cr_hdr_r[c] - 1'b1;
-          avail_data_r[c] <= i_cl_data[c] - cr_data_r[c] - DCRED_W'(info.credits);
-        end else begin
-          avail_hdr_r[c]  <= i_cl_hdr[c] - cr_hdr_r[c];
-          avail_data_r[c] <= i_cl_data[c] - cr_data_r[c];
+          cr_hdr_r[c]  <= sel_cr_hdr + 1'b1;
+          cr_data_r[c] <= data_sum;
         end
       end
     end
@@ -295,11 +322,14 @@ module csw_ingress
   logic [LEN_W:0]        dw_sum;
   logic [LEN_W-1:0]      dw_now;
   logic [LEN_W-1:0]      implied_now;
+  logic [3:0]            p1_dw;
   logic                  end_now;
   logic                  len_err;
   logic                  open_after;
   logic                  abandon;
 
+  assign p1_dw         = count_dwords(p1_dwen_r);
+  assign resolve_dw    = p1_half_r ? 4'(BEAT_DW) + p1_dw : p1_dw;
   assign implied_cells = CELL_CNT_W'((implied_dw + LEN_W'(CELL_DW - 1)) >> 3);
   assign tlp_live      = parse || cur_open_r;
   assign slot_now      = parse ? alloc_ptr_r : cur_slot_r;
@@ -309,13 +339,16 @@ module csw_ingress
   assign keep_cell     = tlp_live && keep_tlp && (cell_idx < cell_lim);
   assign cell_first    = (cell_idx == '0);
   assign resolve       = p1_go && p1_cell_r;
-  assign dw_sum        = (parse ? (LEN_W + 1)'(0) : {1'b0, cur_dw_r}) + (LEN_W + 1)'(p1_dw_r);
+  assign dw_sum        = (parse ? (LEN_W + 1)'(0) : {1'b0, cur_dw_r}) + (LEN_W + 1)'(p1_dw);
   assign dw_now        = dw_sum[LEN_W] ? LEN_W'(DW_MAX) : dw_sum[LEN_W-1:0];
   assign implied_now   = parse ? implied_dw : cur_implied_r;
   assign end_now       = p1_go && tlp_live && p1_eop_r;
   assign len_err       = (dw_now != implied_now);
   assign open_after    = p1_go ? (tlp_live && !p1_eop_r) : cur_open_r;
   assign abandon       = !port_up && (parse || open_after);
+
+  // A first half waiting for its second when the link drops is never written
+  assign drop_half     = !port_up && phase_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -345,41 +378,45 @@ module csw_ingress
   // ===========================================================================
   // Cell buffer and write port
   // ===========================================================================
+  logic [RW_BITS-1:0] ur_hdr;
+
   csw_ingress_wbuf #(
     .BEAT_DW (BEAT_DW)
   ) u_wbuf (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_fill            (rx_fire),
-    .i_fill_half       (phase_r),
-    .i_fill_data       (i_rx_data),
-    .i_push            (rx_fire && cell_end),
-    .i_push_last       (i_rx_eop),
-    .i_push_dw_count   (phase_r ? 4'(BEAT_DW) + beat_dw : beat_dw),
-    .o_tail            (wb_tail),
-    .o_count           (wb_count),
-    .i_resolve         (resolve),
-    .i_resolve_entry   (p1_entry_r),
-    .i_resolve_skip    (!keep_cell),
-    .i_resolve_first   (cell_first),
-    .i_resolve_slot    (slot_now),
-    .i_resolve_convert (parse && convert),
-    .i_rw_req          (d4_valid_r && d4_rw_r),
-    .i_rw_cell         (d4_desc_r.cell0),
-    .i_rw_data         (CELL_BITS'(d4_ur_hdr_r)),
-    .i_rw_link         ('{next0: '0, next1: '0, last: 1'b1, dw_count: 4'(UR_DWORDS)}),
-    .o_rw_gnt          (rw_gnt),
-    .o_app_gnt         (app_gnt),
-    .o_app_slot        (app_slot),
-    .o_app_first       (app_first),
-    .i_pre_cell        (i_pre_cell),
-    .i_pre_valid       (i_pre_valid),
-    .o_wr_req          (o_wr_req),
-    .o_wr_cell         (o_wr_cell),
-    .o_wr_data         (o_wr_data),
-    .o_wr_link         (o_wr_link),
-    .o_wr_pop          (o_wr_pop),
-    .i_wr_gnt          (i_wr_gnt)
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_fill             (rx_fire),
+    .i_fill_half        (phase_r),
+    .i_fill_data        (i_rx_data),
+    .o_fill_entry       (fill_entry),
+    .i_next_half        (phase_nxt),
+    .o_space_nxt        (space_nxt),
+    .i_convert          (parse && convert),
+    .i_convert_entry    (p1_entry_r),
+    .i_resolve          (resolve || drop_half),
+    .i_resolve_entry    (resolve ? p1_entry_r : fill_entry),
+    .i_resolve_skip     (!resolve || !keep_cell),
+    .i_resolve_first    (cell_first),
+    .i_resolve_slot     (slot_now),
+    .i_resolve_last     (p1_eop_r),
+    .i_resolve_tail     (resolve && p1_half_r),
+    .i_resolve_dw_count (resolve_dw),
+    .i_rw_req           (d4_valid_r && d4_rw_r),
+    .i_rw_cell          (d4_cell0_r),
+    .i_rw_data          (ur_hdr),
+    .i_rw_link          ('{next0: '0, next1: '0, last: 1'b1, dw_count: 4'(UR_DWORDS)}),
+    .o_rw_gnt           (rw_gnt),
+    .o_app_gnt          (app_gnt),
+    .o_app_slot         (app_slot),
+    .o_app_first        (app_first),
+    .i_pre_cell         (i_pre_cell),
+    .i_pre_valid        (i_pre_valid),
+    .o_wr_req           (o_wr_req),
+    .o_wr_cell          (o_wr_cell),
+    .o_wr_data          (o_wr_data),
+    .o_wr_link          (o_wr_link),
+    .o_wr_pop           (o_wr_pop),
+    .i_wr_gnt           (i_wr_gnt)
   );
 
   // ===========================================================================
@@ -396,6 +433,7 @@ module csw_ingress
       sl_len_err_r  <= '0;
       sl_abandon_r  <= '0;
       sl_overflow_r <= '0;
+      sl_charged_r  <= '0;
       sl_barrier_r  <= '0;
       for (int s = 0; s < SLOTS; s++) begin
         sl_cells_r[s]   <= '0;
@@ -403,33 +441,29 @@ module csw_ingress
       end
     end else begin
       if (parse) begin
-        alloc_ptr_r <= alloc_ptr_r + 1'b1;
+        alloc_ptr_r <= (alloc_ptr_r == SLOT_W'(SLOTS - 1)) ? '0 : alloc_ptr_r + 1'b1;
       end
       if (take) begin
-        free_ptr_r <= free_ptr_r + 1'b1;
+        free_ptr_r <= (free_ptr_r == SLOT_W'(SLOTS - 1)) ? '0 : free_ptr_r + 1'b1;
       end
-      slot_count_r <= slot_count_r + (SLOT_W + 1)'(parse) - (SLOT_W + 1)'(take);
-
-      if (parse && (PORT_ID == 0) && info.cfg_write) begin
-        barrier_r <= 1'b1;
-      end else if (d4_valid_r && d4_done && d4_barrier_r) begin
-        barrier_r <= 1'b0;
-      end
+      slot_count_r <= slot_count_nxt;
+      barrier_r    <= barrier_nxt;
 
       for (int s = 0; s < SLOTS; s++) begin
         if (parse && (alloc_ptr_r == SLOT_W'(s))) begin
           sl_routed_r[s]   <= 1'b0;
           sl_overflow_r[s] <= overflow;
-          sl_barrier_r[s]  <= (PORT_ID == 0) && info.cfg_write;
+          sl_charged_r[s]  <= consume;
+          sl_barrier_r[s]  <= cfg_info.request;
           sl_cells_r[s]    <= '0;
-          sl_pending_r[s]  <= CELL_CNT_W'(resolve && keep_cell);
+          sl_pending_r[s]  <= WB_W'(resolve && keep_cell);
           sl_ended_r[s]    <= end_now || abandon;
           sl_len_err_r[s]  <= end_now && len_err;
           sl_abandon_r[s]  <= abandon;
         end else begin
           sl_pending_r[s] <= sl_pending_r[s]
-                             + CELL_CNT_W'(resolve && keep_cell && (slot_now == SLOT_W'(s)))
-                             - CELL_CNT_W'(app_gnt && (app_slot == SLOT_W'(s)));
+                             + WB_W'(resolve && keep_cell && (slot_now == SLOT_W'(s)))
+                             - WB_W'(app_gnt && (app_slot == SLOT_W'(s)));
           if (app_gnt && (app_slot == SLOT_W'(s))) begin
             sl_cells_r[s] <= sl_cells_r[s] + 1'b1;
           end
@@ -445,6 +479,10 @@ module csw_ingress
       end
     end
   end
+
+  assign slot_count_nxt = slot_count_r + SLOT_W'(parse) - SLOT_W'(take);
+  assign barrier_nxt    = (parse && cfg_info.request)
+                          || (barrier_r && !(d4_valid_r && d4_done && d4_barrier_r));
 
   // Slot contents need no reset, they are read only once the slot is complete
   always_ff @(posedge i_clk) begin
@@ -464,34 +502,47 @@ module csw_ingress
   end
 
   // ===========================================================================
+  // Configuration request fields, port 0 only
+  // ===========================================================================
+  // Every configuration request holds the barrier until its decision has
+  // been taken, so one register serves it.
+  cfg_info_t cfg_r;
+
+  if (PORT_ID == 0) begin : g_cfg_hold
+    always_ff @(posedge i_clk) begin
+      if (parse && cfg_info.request) begin
+        cfg_r <= cfg_info;
+      end
+    end
+  end else begin : g_no_cfg_hold
+    assign cfg_r = '0;
+  end
+
+  // ===========================================================================
   // Decision
   // ===========================================================================
-  hdr_info_t             head;
+  tlp_info_t             head;
   route_t                head_route;
-  logic                  head_routed;
   logic                  complete;
   logic [CELL_CNT_W-1:0] head_cells;
   logic                  is_fwd;
   logic                  is_local;
   logic                  is_ur_cpl;
   logic                  is_drop;
-  logic                  ret_due;
   ing_evt_t              evt_nxt;
 
-  assign head        = sl_info_r[free_ptr_r];
-  assign head_cells  = sl_cells_r[free_ptr_r];
-  assign head_routed = sl_routed_r[free_ptr_r] || (route_valid && (route_slot == free_ptr_r));
-  assign head_route  = sl_routed_r[free_ptr_r] ? sl_route_r[free_ptr_r] : route;
-  assign complete    = (slot_count_r != '0) && sl_ended_r[free_ptr_r]
-                       && (sl_pending_r[free_ptr_r] == '0) && head_routed;
-  assign take        = complete && (!d4_valid_r || d4_done);
+  assign head       = sl_info_r[free_ptr_r];
+  assign head_cells = sl_cells_r[free_ptr_r];
+  assign head_route = sl_route_r[free_ptr_r];
+  assign complete   = (slot_count_r != '0) && sl_ended_r[free_ptr_r]
+                      && (sl_pending_r[free_ptr_r] == '0) && sl_routed_r[free_ptr_r];
+  assign take       = complete && (!d4_valid_r || d4_done);
 
   always_comb begin
     is_fwd    = 1'b0;
     is_local  = 1'b0;
     is_ur_cpl = 1'b0;
     is_drop   = 1'b0;
-    ret_due   = 1'b0;
     evt_nxt   = '0;
     if (sl_abandon_r[free_ptr_r]) begin
       is_drop = 1'b1;
@@ -500,7 +551,6 @@ module csw_ingress
       evt_nxt.overflow = 1'b1;
     end else if (head.bad || sl_len_err_r[free_ptr_r]) begin
       is_drop           = 1'b1;
-      ret_due           = head.known;
       evt_nxt.malformed = 1'b1;
     end else begin
       case (head_route.outcome)
@@ -516,30 +566,16 @@ module csw_ingress
             is_ur_cpl     = 1'b1;
             evt_nxt.ur_np = 1'b1;
           end else begin
-            is_drop            = 1'b1;
-            ret_due            = 1'b1;
-            evt_nxt.ur_posted  = (head.cls == CLS_P);
-            evt_nxt.cpl_drop   = (head.cls == CLS_CPL);
+            is_drop          = 1'b1;
+            evt_nxt.ur_posted = (head.cls == CLS_P);
+            evt_nxt.cpl_drop  = (head.cls == CLS_CPL);
           end
         end
         default: begin
           is_drop = 1'b1;
-          ret_due = 1'b1;
         end
       endcase
     end
-  end
-
-  // UR completion header in stream byte order
-  logic [UR_DWORDS*32-1:0] ur_hdr;
-
-  always_comb begin
-    ur_hdr[31:0]  = {8'h00,
-                     {2'b00, head.attr[1:0], 4'b0000},
-                     {head.tag9, head.tc, head.tag8, head.attr[2], 2'b00},
-                     {FMT_3DW, TYPE_CPL}};
-    ur_hdr[63:32] = {8'h00, {CPL_UR, 5'b00000}, head.cpl_id[7:0], head.cpl_id[15:8]};
-    ur_hdr[95:64] = {8'h00, head.tag, head.req_id[7:0], head.req_id[15:8]};
   end
 
   // ===========================================================================
@@ -553,15 +589,41 @@ module csw_ingress
   assign o_enq_valid  = d4_valid_r && d4_enq_r && !d4_rw_r;
   assign o_enq_port   = d4_port_r;
   assign o_enq_cls    = d4_cls_r;
-  assign o_enq_desc   = d4_desc_r;
   assign o_disc_valid = d4_valid_r && d4_disc_r;
   assign o_disc_cell0 = d4_disc_cell0_r;
   assign o_disc_cell1 = d4_disc_cell1_r;
   assign o_disc_cells = d4_disc_cells_r;
   assign o_ret_valid  = d4_valid_r && d4_ret_r && !d4_disc_r;
-  assign o_ret_cls    = d4_desc_r.ret_cls;
+  assign o_ret_cls    = d4_ret_cls_r;
   assign o_ret_data   = d4_ret_data_r;
   assign o_evt        = evt_r;
+
+  always_comb begin
+    o_enq_desc           = '0;
+    o_enq_desc.cell0     = d4_cell0_r;
+    o_enq_desc.cell1     = d4_cell1_r;
+    o_enq_desc.dwords    = d4_dwords_r;
+    o_enq_desc.tx_data   = d4_tx_data_r ? TLP_DCRED_W'(d4_ret_data_r) : '0;
+    o_enq_desc.ro        = d4_ro_r;
+    o_enq_desc.stamp_src = SRC_W'(PORT_ID);
+    o_enq_desc.ret_src   = SRC_W'(PORT_ID);
+    o_enq_desc.ret_cls   = d4_ret_cls_r;
+    o_enq_desc.ret_data  = TLP_DCRED_W'(d4_ret_data_r);
+  end
+
+  // UR completion header in stream byte order
+  always_comb begin
+    ur_hdr[31:0]  = {8'h00,
+                     {2'b00, d4_attr_r[1:0], 4'b0000},
+                     {d4_tag9_r, d4_tc_r, d4_tag8_r, d4_attr_r[2], 2'b00},
+                     {FMT_3DW, TYPE_CPL}};
+    if (PORT_ID == 0) begin
+      ur_hdr[63:32] = {8'h00, {CPL_UR, 5'b00000}, 8'h00, d4_cpl_bus_r};
+    end else begin
+      ur_hdr[63:32] = {8'h00, {CPL_UR, 5'b00000}, {5'(PORT_ID - 1), 3'd0}, d4_cpl_bus_r};
+    end
+    ur_hdr[95:64] = {8'h00, d4_tag_r, d4_req_id_r[7:0], d4_req_id_r[15:8]};
+  end
 
   assign enq_fire  = o_enq_valid && i_enq_ready;
   assign cfg_fire  = o_cfg_valid && i_cfg_ready;
@@ -588,7 +650,7 @@ module csw_ingress
         d4_cfg_r     <= is_local;
         d4_rw_r      <= is_ur_cpl;
         d4_disc_r    <= (is_drop && (head_cells != '0)) || (is_ur_cpl && (head_cells > 1));
-        d4_ret_r     <= ret_due;
+        d4_ret_r     <= is_drop && sl_charged_r[free_ptr_r];
         d4_barrier_r <= sl_barrier_r[free_ptr_r];
       end else begin
         if (d4_done) begin
@@ -615,20 +677,22 @@ module csw_ingress
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      d4_port_r             <= is_fwd ? head_route.port : PORT_W'(PORT_ID);
-      d4_cls_r              <= is_fwd ? head.cls : CLS_CPL;
-      d4_desc_r.cell0       <= sl_cell0_r[free_ptr_r];
-      d4_desc_r.cell1       <= sl_cell1_r[free_ptr_r];
-      d4_desc_r.dwords      <= is_fwd ? head.dwords : TLP_DW_W'(UR_DWORDS);
-      d4_desc_r.tx_data     <= is_fwd ? TLP_DCRED_W'(head.credits) : '0;
-      d4_desc_r.ro          <= is_fwd ? ((head.cls == CLS_CPL) && head.attr[1]) : head.attr[1];
-      d4_desc_r.stamp_src   <= SRC_W'(PORT_ID);
-      d4_desc_r.stamp       <= '0;
-      d4_desc_r.ret_src     <= SRC_W'(PORT_ID);
-      d4_desc_r.ret_cls     <= head.cls;
-      d4_desc_r.ret_data    <= TLP_DCRED_W'(head.credits);
-      d4_ret_data_r         <= head.credits;
-      d4_ur_hdr_r           <= ur_hdr;
+      d4_port_r     <= is_fwd ? head_route.port : PORT_W'(PORT_ID);
+      d4_cls_r      <= is_fwd ? head.cls : CLS_CPL;
+      d4_cell0_r    <= sl_cell0_r[free_ptr_r];
+      d4_cell1_r    <= sl_cell1_r[free_ptr_r];
+      d4_dwords_r   <= is_fwd ? head.dwords : TLP_DW_W'(UR_DWORDS);
+      d4_tx_data_r  <= is_fwd;
+      d4_ro_r       <= is_fwd ? ((head.cls == CLS_CPL) && head.attr[1]) : head.attr[1];
+      d4_ret_cls_r  <= head.cls;
+      d4_ret_data_r <= head.credits;
+      d4_req_id_r   <= head.req_id;
+      d4_tag_r      <= head.tag;
+      d4_tag9_r     <= head.tag9;
+      d4_tag8_r     <= head.tag8;
+      d4_tc_r       <= head.tc;
+      d4_attr_r     <= head.attr;
+      d4_cpl_bus_r  <= head.cpl_bus;
       if (is_ur_cpl) begin
         d4_disc_cell0_r <= sl_cell1_r[free_ptr_r];
         d4_disc_cell1_r <= sl_cell2_r[free_ptr_r];
@@ -638,33 +702,38 @@ module csw_ingress
         d4_disc_cell1_r <= sl_cell1_r[free_ptr_r];
         d4_disc_cells_r <= head_cells;
       end
-      d4_cfg_req_r.head_cell <= sl_cell0_r[free_ptr_r];
-      d4_cfg_req_r.type1     <= head.type1;
-      d4_cfg_req_r.bus       <= head.bus;
-      d4_cfg_req_r.dev       <= head.dev;
-      d4_cfg_req_r.func      <= head.func;
-      d4_cfg_req_r.reg_num   <= head.reg_num;
-      d4_cfg_req_r.first_be  <= head.first_be;
-      d4_cfg_req_r.write     <= head.cfg_write;
-      d4_cfg_req_r.wdata     <= head.wdata;
-      d4_cfg_req_r.req_id    <= head.req_id;
-      d4_cfg_req_r.tag       <= head.tag;
-      d4_cfg_req_r.tc        <= head.tc;
-      d4_cfg_req_r.attr      <= head.attr;
-      d4_cfg_req_r.req_data  <= TLP_DCRED_W'(head.credits);
     end
   end
 
   // Configuration requests leave port 0 only
   if (PORT_ID == 0) begin : g_cfg
+    always_comb begin
+      o_cfg_req           = '0;
+      o_cfg_req.head_cell = d4_cell0_r;
+      o_cfg_req.type1     = cfg_r.type1;
+      o_cfg_req.bus       = cfg_r.bus;
+      o_cfg_req.dev       = cfg_r.dev;
+      o_cfg_req.func      = cfg_r.func;
+      o_cfg_req.reg_num   = cfg_r.reg_num;
+      o_cfg_req.first_be  = cfg_r.first_be;
+      o_cfg_req.write     = cfg_r.write;
+      o_cfg_req.wdata     = cfg_r.wdata;
+      o_cfg_req.req_id    = d4_req_id_r;
+      o_cfg_req.tag       = d4_tag_r;
+      o_cfg_req.tc        = d4_tc_r;
+      o_cfg_req.attr      = d4_attr_r;
+      o_cfg_req.req_data  = TLP_DCRED_W'(d4_ret_data_r);
+    end
     assign o_cfg_valid = d4_valid_r && d4_cfg_r;
-    assign o_cfg_req   = d4_cfg_req_r;
   end else begin : g_no_cfg
     logic unused_cfg;
     assign o_cfg_valid = 1'b0;
     assign o_cfg_req   = '0;
-    assign unused_cfg  = i_cfg_ready ^ (^d4_cfg_req_r);
+    assign unused_cfg  = i_cfg_ready ^ (^cfg_r) ^ (^cfg_info);
   end
+
+  logic unused_fields;
+  assign unused_fields = head.known ^ cfg_r.request;
 
   // ===========================================================================
   // Assertions
@@ -693,6 +762,8 @@ module csw_ingress
   // Own handshakes
   a_rx_ready_down : assert property (@(posedge i_clk)
     !i_rst_n || !port_up |-> !o_rx_ready);
+  a_rx_no_stall_fire : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rx_fire |-> !p1_stall);
   a_enq_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(o_enq_desc) && $stable(o_enq_port)
                                    && $stable(o_enq_cls));
@@ -716,18 +787,22 @@ module csw_ingress
   a_overflow_no_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && sl_overflow_r[free_ptr_r] |-> head_cells == '0);
   a_credit_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    consume |-> (avail_hdr_r[info.cls] >= 8'd1)
-                && (DCRED_W'(info.credits) <= avail_data_r[info.cls]));
-  a_slot_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    slot_count_r <= (SLOT_W + 1)'(SLOTS));
+    consume |-> (avail_hdr >= 8'd1) && (DCRED_W'(info.credits) <= avail_data));
   a_no_alloc_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    parse |-> slot_count_r < (SLOT_W + 1)'(SLOTS));
+    parse |-> slot_count_r < SLOT_W'(SLOTS));
   a_fwd_has_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && (is_fwd || is_local || is_ur_cpl) |-> head_cells != '0);
   a_fwd_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && is_fwd |-> head.credits <= LEN_DCRED_W'(32));
   a_evt_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(o_evt));
+  a_one_resolve : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(resolve && drop_half));
+  a_route_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    route_valid |-> !sl_routed_r[route_slot]);
+  if (PORT_ID != 0) begin : g_no_cfg_check
+    a_no_barrier : assert property (@(posedge i_clk) disable iff (!i_rst_n) !barrier_r);
+  end
 `endif
 
 endmodule

@@ -18,18 +18,42 @@ module csw_ingress_decode
   input  bridge_cfg_t [NUM_PORTS-1:0] i_bridge_cfg,
   input  logic [NUM_PORTS-1:0]        i_port_up,
 
-  output hdr_info_t                   o_info,
+  output tlp_info_t                   o_info,
+  output cfg_info_t                   o_cfg,
   output logic [NEED_W-1:0]           o_need,
   output logic [LEN_W-1:0]            o_implied_dw,
   output logic                        o_convert,
 
-  // Route, third decode stage
+  // Route, second decode stage
   output logic                        o_route_valid,
   output logic [SLOT_W-1:0]           o_route_slot,
   output route_t                      o_route
 );
 
   localparam int BRIDGES = NUM_PORTS;
+
+  // ===========================================================================
+  // Compare helpers
+  // ===========================================================================
+  // Ripple compares of mux cells: a bit that differs decides, a bit that is
+  // equal passes the lower result on. Segments are at most 12 bits deep.
+  function automatic logic seg_above(input logic [NARROW_W-1:0] a, input logic [NARROW_W-1:0] b);
+    logic above;
+    above = 1'b0;
+    for (int i = 0; i < NARROW_W; i++) begin
+      above = (a[i] ^ b[i]) ? a[i] : above;
+    end
+    return above;
+  endfunction
+
+  function automatic logic seg_at_least(input logic [NARROW_W-1:0] a, input logic [NARROW_W-1:0] b);
+    logic at_least;
+    at_least = 1'b1;
+    for (int i = 0; i < NARROW_W; i++) begin
+      at_least = (a[i] ^ b[i]) ? a[i] : at_least;
+    end
+    return at_least;
+  endfunction
 
   // ===========================================================================
   // Header fields
@@ -75,7 +99,6 @@ module csw_ingress_decode
   logic is_cpl;
   logic is_atomic;
   logic is_msg;
-  logic fmt_ok;
   logic known;
 
   always_comb begin
@@ -88,8 +111,7 @@ module csw_ingress_decode
                   && !fmt[2] && has_data;
     is_msg      = (tlp_type[4:3] == TYPE_MSG_HI) && !fmt[2] && hdr4
                   && (tlp_type[2:0] <= MSG_RT_GATH);
-    fmt_ok      = is_mem || is_mem_lock || is_io || is_cfg || is_cpl || is_atomic || is_msg;
-    known       = fmt_ok;
+    known       = is_mem || is_mem_lock || is_io || is_cfg || is_cpl || is_atomic || is_msg;
   end
 
   // ===========================================================================
@@ -139,39 +161,6 @@ module csw_ingress_decode
                           || ((len_dw != LEN_W'(1)) && ((first_be == 4'd0) || (last_be == 4'd0))));
 
   // ===========================================================================
-  // Configuration routing, port 0 only
-  // ===========================================================================
-  // Bus compares are also the ID routing compares of the second stage.
-  logic [BRIDGES-1:0] bus_in;
-  logic [BRIDGES-1:0] bus_at_sec;
-  logic               cfg_local;
-  logic               cfg_ur;
-  logic [PORT_W-1:0]  cfg_port;
-
-  always_comb begin
-    for (int b = 0; b < BRIDGES; b++) begin
-      bus_in[b]     = (bus >= i_bridge_cfg[b].sec_bus) && (bus <= i_bridge_cfg[b].sub_bus);
-      bus_at_sec[b] = (bus == i_bridge_cfg[b].sec_bus);
-    end
-  end
-
-  always_comb begin
-    cfg_local = (tlp_type == TYPE_CFG0) || bus_at_sec[0];
-    cfg_ur    = 1'b1;
-    cfg_port  = '0;
-    for (int b = BRIDGES - 1; b >= 1; b--) begin
-      if (bus_in[b]) begin
-        cfg_port = PORT_W'(b);
-        cfg_ur   = bus_at_sec[b] && (dev != 5'd0);
-      end
-    end
-  end
-
-  // Clear Type bit 0 as the head cell is stored, so no rewrite is needed later
-  assign o_convert = (PORT_ID == 0) && is_cfg && (tlp_type == TYPE_CFG1) && !cfg_local && !cfg_ur
-                     && bus_at_sec[cfg_port];
-
-  // ===========================================================================
   // Routing method
   // ===========================================================================
   route_kind_e kind;
@@ -206,74 +195,250 @@ module csw_ingress_decode
     end
   end
 
+  // Operand choice from the Type field alone, to keep it off the kind decode.
+  // Kinds that use no window ignore the result.
+  cmp_op_e op;
+
+  always_comb begin
+    if (tlp_type == TYPE_IO) begin
+      op = OP_IO;
+    end else if ((tlp_type[4:1] == TYPE_CPL[4:1]) || (tlp_type[4:1] == TYPE_CFG0[4:1])
+                 || (tlp_type == {TYPE_MSG_HI, MSG_RT_ID})) begin
+      op = OP_BUS;
+    end else begin
+      op = OP_MEM;
+    end
+  end
+
   // ===========================================================================
   // Window compares, first stage
   // ===========================================================================
-  // The 64-bit prefetchable compare is split at bit 32 and finished in the second stage.
+  // One comparator set per bridge. The wide pair compares the upper 32
+  // prefetchable address bits, or the I/O window in its low 20 bits, or the
+  // bus range in its low 8 bits. The narrow pairs compare address bits 31:20
+  // against the prefetchable low bits and the memory window. A port never
+  // routes back to itself, so its own bridge has no comparator set.
+  logic [WIDE_W-1:0]   wide_addr;
+  logic [NARROW_W-1:0] narrow_addr;
+  logic                addr_hi_zero;
+
+  assign narrow_addr  = addr[31:20];
+  assign addr_hi_zero = (addr[63:32] == 32'd0);
+
+  always_comb begin
+    wide_addr[31:20] = addr[63:52];
+    wide_addr[19:8]  = (op == OP_MEM) ? addr[51:40] : addr[31:20];
+    case (op)
+      OP_MEM:  wide_addr[7:0] = addr[39:32];
+      OP_IO:   wide_addr[7:0] = addr[19:12];
+      default: wide_addr[7:0] = bus;
+    endcase
+  end
+
   win_cmp_t [BRIDGES-1:0] cmp;
-  enables_t               enables;
+  logic     [BRIDGES-1:0] bus_at_sec;
+
+  for (genvar b = 0; b < BRIDGES; b++) begin : g_bridge
+    if (b != PORT_ID) begin : g_cmp
+      logic [WIDE_W-1:0] base_op;
+      logic [WIDE_W-1:0] limit_op;
+      logic [2:0]        base_above;
+      logic [2:0]        base_diff;
+      logic [2:0]        limit_above;
+      logic [2:0]        limit_diff;
+      logic              base_above_20;
+      logic              base_diff_20;
+      logic              limit_above_20;
+      logic              base_above_32;
+      logic              base_diff_32;
+      logic              limit_above_32;
+      logic              limit_diff_32;
+      logic              mem_hit;
+      logic              io_hit;
+      logic              bus_hit;
+      win_cmp_t          result;
+
+      // Operands by kind
+      always_comb begin
+        base_op[31:20]  = i_bridge_cfg[b].pref_base[43:32];
+        limit_op[31:20] = i_bridge_cfg[b].pref_limit[43:32];
+        if (op == OP_MEM) begin
+          base_op[19:0]  = i_bridge_cfg[b].pref_base[31:12];
+          limit_op[19:0] = i_bridge_cfg[b].pref_limit[31:12];
+        end else begin
+          base_op[19:8]  = i_bridge_cfg[b].io_base[19:8];
+          limit_op[19:8] = i_bridge_cfg[b].io_limit[19:8];
+          if (op == OP_IO) begin
+            base_op[7:0]  = i_bridge_cfg[b].io_base[7:0];
+            limit_op[7:0] = i_bridge_cfg[b].io_limit[7:0];
+          end else begin
+            base_op[7:0]  = i_bridge_cfg[b].sec_bus;
+            limit_op[7:0] = i_bridge_cfg[b].sub_bus;
+          end
+        end
+      end
+
+      // Wide pair in three segments: bits 7:0, 19:8 and 31:20
+      always_comb begin
+        base_above[0]  = seg_above({4'd0, wide_addr[7:0]}, {4'd0, base_op[7:0]});
+        base_diff[0]   = (wide_addr[7:0] != base_op[7:0]);
+        limit_above[0] = seg_above({4'd0, wide_addr[7:0]}, {4'd0, limit_op[7:0]});
+        limit_diff[0]  = (wide_addr[7:0] != limit_op[7:0]);
+        for (int s = 1; s < 3; s++) begin
+          base_above[s]  = seg_above(wide_addr[8+12*(s-1)+:12], base_op[8+12*(s-1)+:12]);
+          base_diff[s]   = (wide_addr[8+12*(s-1)+:12] != base_op[8+12*(s-1)+:12]);
+          limit_above[s] = seg_above(wide_addr[8+12*(s-1)+:12], limit_op[8+12*(s-1)+:12]);
+          limit_diff[s]  = (wide_addr[8+12*(s-1)+:12] != limit_op[8+12*(s-1)+:12]);
+        end
+        base_above_20  = base_diff[1] ? base_above[1] : base_above[0];
+        base_diff_20   = base_diff[1] || base_diff[0];
+        limit_above_20 = limit_diff[1] ? limit_above[1] : limit_above[0];
+        base_above_32  = base_diff[2] ? base_above[2] : base_above_20;
+        base_diff_32   = base_diff[2] || base_diff_20;
+        limit_above_32 = limit_diff[2] ? limit_above[2] : limit_above_20;
+        limit_diff_32  = limit_diff[2] || limit_diff[1] || limit_diff[0];
+      end
+
+      // Narrow pairs and the small windows
+      assign mem_hit = addr_hi_zero
+                       && seg_at_least(narrow_addr, i_bridge_cfg[b].mem_base)
+                       && seg_at_least(i_bridge_cfg[b].mem_limit, narrow_addr);
+      assign io_hit  = (base_above_20 || !base_diff_20) && !limit_above_20;
+      assign bus_hit = (base_above[0] || !base_diff[0]) && !limit_above[0];
+
+      always_comb begin
+        case (op)
+          OP_MEM:  result.small_hit = mem_hit;
+          OP_IO:   result.small_hit = io_hit;
+          default: result.small_hit = bus_hit;
+        endcase
+        result.pref_gt_base     = base_above_32;
+        result.pref_eq_base     = !base_diff_32;
+        result.pref_lo_ge_base  = seg_at_least(narrow_addr, i_bridge_cfg[b].pref_base[11:0]);
+        result.pref_lt_limit    = !limit_above_32 && limit_diff_32;
+        result.pref_eq_limit    = !limit_diff_32;
+        result.pref_lo_le_limit = seg_at_least(i_bridge_cfg[b].pref_limit[11:0], narrow_addr);
+      end
+
+      assign cmp[b]        = result;
+      assign bus_at_sec[b] = !base_diff[0];
+    end else begin : g_own
+      assign cmp[b]        = '0;
+      assign bus_at_sec[b] = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Enables of the snapshot, per bridge
+  // ===========================================================================
+  // space_ok: the claiming bridge may forward (link up and, for memory and
+  // I/O requests, its space enable). own_ok: the ingress bridge lets the
+  // request through. up_ok: a request may leave through port 0.
+  logic                 addr_req;
+  logic [BRIDGES-1:0]   space_ok;
+  logic                 own_ok;
+  logic                 up_ok;
+
+  assign addr_req = (kind == RK_MEM) || (kind == RK_IO);
 
   always_comb begin
     for (int b = 0; b < BRIDGES; b++) begin
-      cmp[b].mem_hit          = (addr[63:32] == 32'd0)
-                                && (addr[31:20] >= i_bridge_cfg[b].mem_base)
-                                && (addr[31:20] <= i_bridge_cfg[b].mem_limit);
-      cmp[b].io_hit           = (addr[31:12] >= i_bridge_cfg[b].io_base)
-                                && (addr[31:12] <= i_bridge_cfg[b].io_limit);
-      cmp[b].bus_hit          = bus_in[b];
-      cmp[b].pref_hi_gt_base  = addr[63:32] > i_bridge_cfg[b].pref_base[43:12];
-      cmp[b].pref_hi_eq_base  = addr[63:32] == i_bridge_cfg[b].pref_base[43:12];
-      cmp[b].pref_lo_ge_base  = addr[31:20] >= i_bridge_cfg[b].pref_base[11:0];
-      cmp[b].pref_hi_lt_limit = addr[63:32] < i_bridge_cfg[b].pref_limit[43:12];
-      cmp[b].pref_hi_eq_limit = addr[63:32] == i_bridge_cfg[b].pref_limit[43:12];
-      cmp[b].pref_lo_le_limit = addr[31:20] <= i_bridge_cfg[b].pref_limit[11:0];
-      enables.io_en[b]        = i_bridge_cfg[b].io_en;
-      enables.mem_en[b]       = i_bridge_cfg[b].mem_en;
-      enables.bus_master[b]   = i_bridge_cfg[b].bus_master;
+      case (kind)
+        RK_MEM:  space_ok[b] = i_port_up[b] && i_bridge_cfg[b].mem_en;
+        RK_IO:   space_ok[b] = i_port_up[b] && i_bridge_cfg[b].io_en;
+        default: space_ok[b] = i_port_up[b];
+      endcase
     end
-    enables.port_up = i_port_up;
+    if (PORT_ID == 0) begin
+      case (kind)
+        RK_MEM:  own_ok = i_bridge_cfg[0].mem_en;
+        RK_IO:   own_ok = i_bridge_cfg[0].io_en;
+        default: own_ok = 1'b1;
+      endcase
+      up_ok = 1'b0;
+    end else begin
+      own_ok = !addr_req || i_bridge_cfg[PORT_ID].bus_master;
+      up_ok  = i_port_up[0] && (!addr_req || i_bridge_cfg[0].bus_master);
+    end
   end
 
   // ===========================================================================
-  // Fields kept for the output
+  // Configuration routing, port 0 only
+  // ===========================================================================
+  logic              cfg_local;
+  logic              cfg_ur;
+  logic [PORT_W-1:0] cfg_port;
+
+  if (PORT_ID == 0) begin : g_cfg_route
+    always_comb begin
+      cfg_local = (tlp_type == TYPE_CFG0) || (bus == i_bridge_cfg[0].sec_bus);
+      cfg_ur    = 1'b1;
+      cfg_port  = '0;
+      for (int b = BRIDGES - 1; b >= 1; b--) begin
+        if (cmp[b].small_hit) begin
+          cfg_port = PORT_W'(b);
+          cfg_ur   = bus_at_sec[b] && (dev != 5'd0);
+        end
+      end
+    end
+
+    // Clear Type bit 0 as the head cell is stored, so no rewrite is needed later
+    assign o_convert = is_cfg && (tlp_type == TYPE_CFG1) && !cfg_local && !cfg_ur
+                       && bus_at_sec[cfg_port];
+
+    always_comb begin
+      o_cfg          = '0;
+      o_cfg.request  = is_cfg;
+      o_cfg.write    = is_cfg && has_data;
+      o_cfg.type1    = (tlp_type == TYPE_CFG1);
+      o_cfg.bus      = bus;
+      o_cfg.dev      = dev;
+      o_cfg.func     = hdr_byte(i_hdr, 9)[2:0];
+      o_cfg.reg_num  = {hdr_byte(i_hdr, 10)[3:0], hdr_byte(i_hdr, 11)[7:2]};
+      o_cfg.first_be = first_be;
+      o_cfg.wdata    = i_hdr[96+:32];
+    end
+  end else begin : g_no_cfg_route
+    logic unused_cfg_fields;
+    assign unused_cfg_fields = (^dev) ^ (^bus_at_sec);
+    assign cfg_local = 1'b0;
+    assign cfg_ur    = 1'b1;
+    assign cfg_port  = '0;
+    assign o_convert = 1'b0;
+    assign o_cfg     = '0;
+  end
+
+  // ===========================================================================
+  // Fields kept until the decision
   // ===========================================================================
   always_comb begin
-    o_info           = '0;
-    o_info.known     = known;
-    o_info.bad       = !known || bad_mps || bad_4k || bad_cfg_io || bad_be;
-    o_info.cls       = cls;
-    o_info.credits   = LEN_DCRED_W'(need);
-    o_info.dwords    = TLP_DW_W'(o_implied_dw);
-    o_info.ep        = hdr_byte(i_hdr, 2)[6];
-    o_info.req_id    = {hdr_byte(i_hdr, 4), hdr_byte(i_hdr, 5)};
-    o_info.tag       = hdr_byte(i_hdr, 6);
-    o_info.tag9      = hdr_byte(i_hdr, 1)[7];
-    o_info.tag8      = hdr_byte(i_hdr, 1)[3];
-    o_info.tc        = tc;
-    o_info.attr      = {hdr_byte(i_hdr, 1)[2], hdr_byte(i_hdr, 2)[5:4]};
-    if (PORT_ID == 0) begin
-      o_info.cpl_id    = {i_bridge_cfg[0].pri_bus, 8'd0};
-      o_info.cfg_write = is_cfg && has_data;
-      o_info.type1     = (tlp_type == TYPE_CFG1);
-      o_info.bus       = bus;
-      o_info.dev       = dev;
-      o_info.func      = hdr_byte(i_hdr, 9)[2:0];
-      o_info.reg_num   = {hdr_byte(i_hdr, 10)[3:0], hdr_byte(i_hdr, 11)[7:2]};
-      o_info.first_be  = first_be;
-      o_info.wdata     = i_hdr[96+:32];
-    end else begin
-      o_info.cpl_id    = {i_bridge_cfg[0].sec_bus, 5'(PORT_ID - 1), 3'd0};
-    end
+    o_info         = '0;
+    o_info.known   = known;
+    o_info.bad     = !known || bad_mps || bad_4k || bad_cfg_io || bad_be;
+    o_info.cls     = cls;
+    o_info.credits = LEN_DCRED_W'(need);
+    o_info.dwords  = TLP_DW_W'(o_implied_dw);
+    o_info.ep      = hdr_byte(i_hdr, 2)[6];
+    o_info.req_id  = {hdr_byte(i_hdr, 4), hdr_byte(i_hdr, 5)};
+    o_info.tag     = hdr_byte(i_hdr, 6);
+    o_info.tag9    = hdr_byte(i_hdr, 1)[7];
+    o_info.tag8    = hdr_byte(i_hdr, 1)[3];
+    o_info.tc      = tc;
+    o_info.attr    = {hdr_byte(i_hdr, 1)[2], hdr_byte(i_hdr, 2)[5:4]};
+    o_info.cpl_bus = (PORT_ID == 0) ? i_bridge_cfg[0].pri_bus : i_bridge_cfg[0].sec_bus;
   end
 
   // ===========================================================================
-  // Second stage: finish the window compares
+  // Second stage: finish the window compares and route
   // ===========================================================================
   logic                   d2_valid_r;
   logic [SLOT_W-1:0]      d2_slot_r;
   route_kind_e            d2_kind_r;
+  logic                   d2_mem_r;
   win_cmp_t [BRIDGES-1:0] d2_cmp_r;
-  enables_t               d2_en_r;
+  logic [BRIDGES-1:0]     d2_space_ok_r;
+  logic                   d2_own_ok_r;
+  logic                   d2_up_ok_r;
   logic                   d2_cfg_local_r;
   logic                   d2_cfg_ur_r;
   logic [PORT_W-1:0]      d2_cfg_port_r;
@@ -290,8 +455,11 @@ module csw_ingress_decode
     if (i_parse) begin
       d2_slot_r      <= i_slot;
       d2_kind_r      <= kind;
+      d2_mem_r       <= (op == OP_MEM);
       d2_cmp_r       <= cmp;
-      d2_en_r        <= enables;
+      d2_space_ok_r  <= space_ok;
+      d2_own_ok_r    <= own_ok;
+      d2_up_ok_r     <= up_ok;
       d2_cfg_local_r <= cfg_local;
       d2_cfg_ur_r    <= cfg_ur;
       d2_cfg_port_r  <= cfg_port;
@@ -302,127 +470,63 @@ module csw_ingress_decode
 
   always_comb begin
     for (int b = 0; b < BRIDGES; b++) begin
-      case (d2_kind_r)
-        RK_IO:   hit[b] = d2_cmp_r[b].io_hit;
-        RK_ID:   hit[b] = d2_cmp_r[b].bus_hit;
-        default: hit[b] = d2_cmp_r[b].mem_hit
-                          || ((d2_cmp_r[b].pref_hi_gt_base
-                               || (d2_cmp_r[b].pref_hi_eq_base && d2_cmp_r[b].pref_lo_ge_base))
-                              && (d2_cmp_r[b].pref_hi_lt_limit
-                                  || (d2_cmp_r[b].pref_hi_eq_limit && d2_cmp_r[b].pref_lo_le_limit)));
-      endcase
+      hit[b] = d2_cmp_r[b].small_hit
+               || (d2_mem_r
+                   && (d2_cmp_r[b].pref_gt_base
+                       || (d2_cmp_r[b].pref_eq_base && d2_cmp_r[b].pref_lo_ge_base))
+                   && (d2_cmp_r[b].pref_lt_limit
+                       || (d2_cmp_r[b].pref_eq_limit && d2_cmp_r[b].pref_lo_le_limit)));
     end
   end
 
   // Lowest downstream bridge claims
   logic              claim;
   logic [PORT_W-1:0] claim_port;
+  logic              claim_ok;
 
   always_comb begin
     claim      = 1'b0;
     claim_port = '0;
+    claim_ok   = 1'b0;
     for (int b = BRIDGES - 1; b >= 1; b--) begin
       if (hit[b]) begin
         claim      = 1'b1;
         claim_port = PORT_W'(b);
+        claim_ok   = d2_space_ok_r[b];
       end
     end
   end
 
-  // ===========================================================================
-  // Third stage: route
-  // ===========================================================================
-  logic              d3_valid_r;
-  logic [SLOT_W-1:0] d3_slot_r;
-  route_kind_e       d3_kind_r;
-  logic              d3_claim_r;
-  logic [PORT_W-1:0] d3_claim_port_r;
-  logic              d3_hit0_r;
-  enables_t          d3_en_r;
-  logic              d3_cfg_local_r;
-  logic              d3_cfg_ur_r;
-  logic [PORT_W-1:0] d3_cfg_port_r;
+  // Port 0 has no upstream window compare: a TLP outside every downstream
+  // window would go back out of port 0, which is unsupported.
+  logic target_ok;
+  logic local_req;
+  logic silent;
+  logic up_free;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d3_valid_r <= 1'b0;
-    end else begin
-      d3_valid_r <= d2_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (d2_valid_r) begin
-      d3_slot_r       <= d2_slot_r;
-      d3_kind_r       <= d2_kind_r;
-      d3_claim_r      <= claim;
-      d3_claim_port_r <= claim_port;
-      d3_hit0_r       <= hit[0];
-      d3_en_r         <= d2_en_r;
-      d3_cfg_local_r  <= d2_cfg_local_r;
-      d3_cfg_ur_r     <= d2_cfg_ur_r;
-      d3_cfg_port_r   <= d2_cfg_port_r;
-    end
-  end
-
-  logic              target_ok;
-  logic [PORT_W-1:0] target;
-  logic              local_req;
-  logic              silent;
-  logic              fwd_en_up;
-  logic              fwd_en_claim;
-  logic              master_own;
-  logic              master_up;
-
-  always_comb begin
-    if (d3_kind_r == RK_IO) begin
-      fwd_en_up    = d3_en_r.io_en[0];
-      fwd_en_claim = d3_en_r.io_en[d3_claim_port_r];
-    end else if (d3_kind_r == RK_MSG_ADR) begin
-      fwd_en_up    = 1'b1;
-      fwd_en_claim = 1'b1;
-    end else begin
-      fwd_en_up    = d3_en_r.mem_en[0];
-      fwd_en_claim = d3_en_r.mem_en[d3_claim_port_r];
-    end
-    master_own = (d3_kind_r == RK_MSG_ADR) || d3_en_r.bus_master[PORT_ID];
-    master_up  = (d3_kind_r == RK_MSG_ADR) || d3_en_r.bus_master[0];
-  end
+  assign up_free = (PORT_ID != 0) && !hit[0] && d2_up_ok_r;
 
   always_comb begin
     target_ok = 1'b0;
-    target    = '0;
+    o_route.port = claim ? claim_port : '0;
     local_req = 1'b0;
     silent    = 1'b0;
-    case (d3_kind_r)
+    case (d2_kind_r)
       RK_MEM, RK_IO, RK_MSG_ADR: begin
-        if (PORT_ID == 0) begin
-          target_ok = d3_claim_r && fwd_en_up && fwd_en_claim;
-          target    = d3_claim_port_r;
-        end else if (master_own) begin
-          if (d3_claim_r) begin
-            target_ok = fwd_en_claim;
-            target    = d3_claim_port_r;
-          end else begin
-            target_ok = !d3_hit0_r && master_up;
-            target    = '0;
-          end
-        end
+        target_ok = d2_own_ok_r && (claim ? claim_ok : up_free);
       end
       RK_ID: begin
-        target_ok = d3_claim_r || !d3_hit0_r;
-        target    = d3_claim_r ? d3_claim_port_r : '0;
+        target_ok = claim ? claim_ok : up_free;
       end
       RK_CFG: begin
         if (PORT_ID == 0) begin
-          local_req = d3_cfg_local_r;
-          target_ok = !d3_cfg_local_r && !d3_cfg_ur_r;
-          target    = d3_cfg_port_r;
+          local_req    = d2_cfg_local_r;
+          target_ok    = !d2_cfg_local_r && !d2_cfg_ur_r && d2_space_ok_r[d2_cfg_port_r];
+          o_route.port = d2_cfg_port_r;
         end
       end
       RK_TO_RC: begin
-        target_ok = 1'b1;
-        target    = '0;
+        target_ok = (PORT_ID != 0) && d2_up_ok_r;
       end
       RK_SILENT: begin
         silent = 1'b1;
@@ -433,20 +537,19 @@ module csw_ingress_decode
   end
 
   always_comb begin
-    o_route.port = target;
     if (local_req) begin
       o_route.outcome = RT_LOCAL;
     end else if (silent) begin
       o_route.outcome = RT_QUIET;
-    end else if (target_ok && (target != PORT_W'(PORT_ID)) && d3_en_r.port_up[target]) begin
+    end else if (target_ok) begin
       o_route.outcome = RT_FWD;
     end else begin
       o_route.outcome = RT_UNSUP;
     end
   end
 
-  assign o_route_valid = d3_valid_r;
-  assign o_route_slot  = d3_slot_r;
+  assign o_route_valid = d2_valid_r;
+  assign o_route_slot  = d2_slot_r;
 
   // ===========================================================================
   // Assertions
@@ -455,13 +558,16 @@ module csw_ingress_decode
   a_route_not_back : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_route_valid && (o_route.outcome == RT_FWD) |-> o_route.port != PORT_W'(PORT_ID));
   a_route_port_up : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_route_valid && (o_route.outcome == RT_FWD) |-> d3_en_r.port_up[o_route.port]);
+    o_route_valid && (o_route.outcome == RT_FWD) |-> d2_space_ok_r[o_route.port]
+                                                    || (o_route.port == '0));
   if (PORT_ID != 0) begin : g_no_local
     a_no_local : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_route_valid |-> o_route.outcome != RT_LOCAL);
   end
   a_convert_forwards : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_parse && o_convert |-> !cfg_local && !cfg_ur);
+  a_own_no_hit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    d2_valid_r |-> !hit[PORT_ID]);
 `endif
 
 endmodule

@@ -8,14 +8,19 @@ package csw_ingress_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
-  localparam int SLOTS       = 4;                  // TLPs between parse and output
-  localparam int SLOT_W      = $clog2(SLOTS);
-  localparam int WB_DEPTH    = 3;                  // cells waiting for a store grant
+  localparam int SLOTS       = 3;                  // TLPs between parse and decision
+  localparam int SLOT_W      = 2;
+  localparam int LEAD_DEPTH  = 3;                  // cells waiting for a store grant
+  localparam int TAIL_DEPTH  = 2;                  // second halves, 128-bit ports only
   localparam int WB_W        = 2;
   localparam int LEN_W       = 11;                 // Length in dwords, 1 to 1024
   localparam int NEED_W      = 9;                  // data credits of one header, 0 to 256
   localparam int HDR_BITS    = 128;
   localparam int BUS_W       = 8;
+  localparam int WIDE_W      = 32;                 // window compare, upper address bits
+  localparam int NARROW_W    = 12;                 // window compare, address bits 31:20
+  localparam int UR_DWORDS   = 3;                  // UR completion header
+  localparam int RW_BITS     = UR_DWORDS * 32;
 
   // ---------------------------------------------------------------------------
   // Message codes handled by the port services
@@ -42,6 +47,13 @@ package csw_ingress_pkg;
     RK_SILENT  = 3'd7                              // discarded, not counted
   } route_kind_e;
 
+  // Operands of the window compare
+  typedef enum logic [1:0] {
+    OP_MEM = 2'd0,                                 // prefetchable and memory windows
+    OP_IO  = 2'd1,                                 // I/O window
+    OP_BUS = 2'd2                                  // secondary to subordinate bus
+  } cmp_op_e;
+
   // ---------------------------------------------------------------------------
   // Outcome of routing
   // ---------------------------------------------------------------------------
@@ -58,7 +70,7 @@ package csw_ingress_pkg;
   } route_t;
 
   // ---------------------------------------------------------------------------
-  // Header fields kept per TLP until its output
+  // Header fields kept per TLP until its decision
   // ---------------------------------------------------------------------------
   typedef struct packed {
     logic                   known;                 // Fmt and Type valid, class known
@@ -67,14 +79,19 @@ package csw_ingress_pkg;
     logic [LEN_DCRED_W-1:0] credits;               // data credits consumed and returned
     logic [TLP_DW_W-1:0]    dwords;                // stored dwords when well formed
     logic                   ep;
-    logic                   cfg_write;
     logic [15:0]            req_id;
     logic [7:0]             tag;
     logic                   tag9;
     logic                   tag8;
     logic [2:0]             tc;
     logic [2:0]             attr;                  // {ido, ro, ns}
-    logic [15:0]            cpl_id;                // completer ID of the ingress bridge
+    logic [BUS_W-1:0]       cpl_bus;               // bus of the ingress bridge's completer ID
+  } tlp_info_t;
+
+  // Configuration request fields, port 0 only
+  typedef struct packed {
+    logic                   request;               // configuration request of either type
+    logic                   write;
     logic                   type1;
     logic [BUS_W-1:0]       bus;
     logic [4:0]             dev;
@@ -82,29 +99,20 @@ package csw_ingress_pkg;
     logic [9:0]             reg_num;
     logic [3:0]             first_be;
     logic [31:0]            wdata;
-  } hdr_info_t;
+  } cfg_info_t;
 
   // ---------------------------------------------------------------------------
-  // Window and bus compare results, first stage
+  // Window compare results of one bridge, first stage
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic mem_hit;
-    logic io_hit;
-    logic bus_hit;
-    logic pref_hi_gt_base;
-    logic pref_hi_eq_base;
+    logic small_hit;                               // memory, I/O or bus range hit
+    logic pref_gt_base;                            // upper bits above the base
+    logic pref_eq_base;
     logic pref_lo_ge_base;
-    logic pref_hi_lt_limit;
-    logic pref_hi_eq_limit;
+    logic pref_lt_limit;                           // upper bits below the limit
+    logic pref_eq_limit;
     logic pref_lo_le_limit;
   } win_cmp_t;
-
-  typedef struct packed {
-    logic [NUM_PORTS-1:0] io_en;
-    logic [NUM_PORTS-1:0] mem_en;
-    logic [NUM_PORTS-1:0] bus_master;
-    logic [NUM_PORTS-1:0] port_up;
-  } enables_t;
 
   // ---------------------------------------------------------------------------
   // Stream byte order helpers

@@ -8,106 +8,171 @@ module csw_ingress_wbuf
 #(
   parameter int BEAT_DW = UP_DW
 ) (
-  input  logic                           i_clk,
-  input  logic                           i_rst_n,
+  input  logic                            i_clk,
+  input  logic                            i_rst_n,
 
   // Beat fill, in the transfer cycle
-  input  logic                           i_fill,
-  input  logic                           i_fill_half,
-  input  logic [BEAT_DW*32-1:0]          i_fill_data,
-  input  logic                           i_push,
-  input  logic                           i_push_last,
-  input  logic [3:0]                     i_push_dw_count,
-  output logic [WB_W-1:0]                o_tail,
-  output logic [WB_W-1:0]                o_count,
+  input  logic                            i_fill,
+  input  logic                            i_fill_half,
+  input  logic [BEAT_DW*32-1:0]           i_fill_data,
+  output logic [WB_W-1:0]                 o_fill_entry,
+  input  logic                            i_next_half,
+  output logic                            o_space_nxt,
 
-  // Resolve, one cycle later
-  input  logic                           i_resolve,
-  input  logic [WB_W-1:0]                i_resolve_entry,
-  input  logic                           i_resolve_skip,
-  input  logic                           i_resolve_first,
-  input  logic [SLOT_W-1:0]              i_resolve_slot,
-  input  logic                           i_resolve_convert,
+  // Type 1 to Type 0 conversion, in the parse cycle
+  input  logic                            i_convert,
+  input  logic [WB_W-1:0]                 i_convert_entry,
+
+  // Resolve, one cycle after the cell's last beat
+  input  logic                            i_resolve,
+  input  logic [WB_W-1:0]                 i_resolve_entry,
+  input  logic                            i_resolve_skip,
+  input  logic                            i_resolve_first,
+  input  logic [SLOT_W-1:0]               i_resolve_slot,
+  input  logic                            i_resolve_last,
+  input  logic                            i_resolve_tail,
+  input  logic [3:0]                      i_resolve_dw_count,
 
   // Head rewrite
-  input  logic                           i_rw_req,
-  input  logic [CELL_W-1:0]              i_rw_cell,
-  input  logic [CELL_BITS-1:0]           i_rw_data,
-  input  link_t                          i_rw_link,
-  output logic                           o_rw_gnt,
+  input  logic                            i_rw_req,
+  input  logic [CELL_W-1:0]               i_rw_cell,
+  input  logic [RW_BITS-1:0]              i_rw_data,
+  input  link_t                           i_rw_link,
+  output logic                            o_rw_gnt,
 
   // Appended cell granted
-  output logic                           o_app_gnt,
-  output logic [SLOT_W-1:0]              o_app_slot,
-  output logic                           o_app_first,
+  output logic                            o_app_gnt,
+  output logic [SLOT_W-1:0]               o_app_slot,
+  output logic                            o_app_first,
 
   // Store write port
   input  logic [PREALLOC-1:0][CELL_W-1:0] i_pre_cell,
-  input  logic                           i_pre_valid,
-  output logic                           o_wr_req,
-  output logic [CELL_W-1:0]              o_wr_cell,
-  output logic [CELL_BITS-1:0]           o_wr_data,
-  output link_t                          o_wr_link,
-  output logic                           o_wr_pop,
-  input  logic                           i_wr_gnt
+  input  logic                            i_pre_valid,
+  output logic                            o_wr_req,
+  output logic [CELL_W-1:0]               o_wr_cell,
+  output logic [CELL_BITS-1:0]            o_wr_data,
+  output link_t                           o_wr_link,
+  output logic                            o_wr_pop,
+  input  logic                            i_wr_gnt
 );
 
   localparam int BEAT_BITS = BEAT_DW * 32;
+  localparam int HALVES    = CELL_DW / BEAT_DW;
 
   typedef enum logic [1:0] {
-    OWN_NONE   = 2'd0,
-    OWN_APPEND = 2'd1,
+    OWN_NONE    = 2'd0,
+    OWN_APPEND  = 2'd1,
     OWN_REWRITE = 2'd2
   } owner_e;
 
-  // ===========================================================================
-  // Entries
-  // ===========================================================================
-  logic [CELL_BITS-1:0]  data_r     [WB_DEPTH];
-  logic                  last_r     [WB_DEPTH];
-  logic [3:0]            dw_count_r [WB_DEPTH];
-  logic                  first_r    [WB_DEPTH];
-  logic [SLOT_W-1:0]     slot_r     [WB_DEPTH];
-  logic [WB_DEPTH-1:0]   resolved_r;
-  logic [WB_DEPTH-1:0]   skip_r;
-
-  logic [WB_W-1:0]       head_r;
-  logic [WB_W-1:0]       tail_r;
-  logic [WB_W-1:0]       count_r;
-  owner_e                owner_r;
-
-  function automatic logic [WB_W-1:0] next_entry(input logic [WB_W-1:0] entry);
-    return (entry == WB_W'(WB_DEPTH - 1)) ? '0 : entry + 1'b1;
+  function automatic logic [WB_W-1:0] next_lead(input logic [WB_W-1:0] entry);
+    return (entry == WB_W'(LEAD_DEPTH - 1)) ? '0 : entry + 1'b1;
   endfunction
 
-  assign o_tail  = tail_r;
-  assign o_count = count_r;
+  function automatic logic [WB_W-1:0] prev_lead(input logic [WB_W-1:0] entry);
+    return (entry == '0) ? WB_W'(LEAD_DEPTH - 1) : entry - 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Lead lane: first beat of every cell, with the cell's state
+  // ===========================================================================
+  logic [BEAT_BITS-1:0] lead_r     [LEAD_DEPTH];
+  logic                 last_r     [LEAD_DEPTH];
+  logic [3:0]           dw_count_r [LEAD_DEPTH];
+  logic                 first_r    [LEAD_DEPTH];
+  logic [SLOT_W-1:0]    slot_r     [LEAD_DEPTH];
+  logic [LEAD_DEPTH-1:0] resolved_r;
+  logic [LEAD_DEPTH-1:0] skip_r;
+  logic [LEAD_DEPTH-1:0] tail_r;
+
+  logic [WB_W-1:0]      lead_head_r;
+  logic [WB_W-1:0]      lead_tail_r;
+  logic [WB_W-1:0]      lead_count_r;
+  owner_e               owner_r;
+
+  logic                 lead_push;
+  logic                 head_valid;
+  logic                 head_ready;
+  logic                 skip_pop;
+  logic                 append_req;
+  logic                 sel_rewrite;
+  logic                 sel_append;
+  logic                 pop;
+  logic [CELL_BITS-1:0] cell_data;
+
+  assign lead_push    = i_fill && !i_fill_half;
+  assign o_fill_entry = i_fill_half ? prev_lead(lead_tail_r) : lead_tail_r;
+
+  // ===========================================================================
+  // Tail lane, second beat of a cell on 128-bit ports
+  // ===========================================================================
+  logic tail_space_nxt;
+
+  if (HALVES > 1) begin : g_tail
+    logic [BEAT_BITS-1:0] half_r [TAIL_DEPTH];
+    logic                 half_head_r;
+    logic                 half_tail_r;
+    logic [1:0]           half_count_r;
+    logic                 half_push;
+    logic                 half_pop;
+    logic [1:0]           half_count_nxt;
+
+    assign half_push      = i_fill && i_fill_half;
+    assign half_pop       = pop && tail_r[lead_head_r];
+    assign half_count_nxt = half_count_r + 2'(half_push) - 2'(half_pop);
+    assign tail_space_nxt = (half_count_nxt < 2'(TAIL_DEPTH));
+    assign cell_data      = {half_r[half_head_r], lead_r[lead_head_r]};
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        half_head_r  <= 1'b0;
+        half_tail_r  <= 1'b0;
+        half_count_r <= '0;
+      end else begin
+        half_head_r  <= half_head_r ^ half_pop;
+        half_tail_r  <= half_tail_r ^ half_push;
+        half_count_r <= half_count_nxt;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (half_push) begin
+        half_r[half_tail_r] <= i_fill_data;
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_half_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      half_count_r == 2'(TAIL_DEPTH) |-> !half_push || half_pop);
+    a_half_present : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      half_pop |-> half_count_r != '0);
+`endif
+  end else begin : g_no_tail
+    logic unused_tail;
+    assign unused_tail    = ^tail_r;
+    assign tail_space_nxt = 1'b0;
+    assign cell_data      = CELL_BITS'(lead_r[lead_head_r]);
+  end
 
   // ===========================================================================
   // Write port owner
   // ===========================================================================
   // A request stays with its owner until granted, so the store sees it stable.
-  logic   head_valid;
-  logic   head_ready;
-  logic   skip_pop;
-  logic   append_req;
-  logic   sel_rewrite;
-  logic   sel_append;
-  logic   pop;
-
-  assign head_valid  = (count_r != '0);
-  assign head_ready  = head_valid && resolved_r[head_r];
-  assign skip_pop    = head_ready && skip_r[head_r];
-  assign append_req  = head_ready && !skip_r[head_r] && i_pre_valid;
+  assign head_valid  = (lead_count_r != '0);
+  assign head_ready  = head_valid && resolved_r[lead_head_r];
+  assign skip_pop    = head_ready && skip_r[lead_head_r];
+  assign append_req  = head_ready && !skip_r[lead_head_r] && i_pre_valid;
 
   assign sel_rewrite = (owner_r == OWN_REWRITE) || ((owner_r == OWN_NONE) && i_rw_req);
   assign sel_append  = (owner_r == OWN_APPEND)
                        || ((owner_r == OWN_NONE) && !i_rw_req && append_req);
 
+  // A UR completion is three dwords, so the rest of the cell is left as it is
   assign o_wr_req    = sel_rewrite ? i_rw_req : (sel_append && append_req);
   assign o_wr_pop    = !sel_rewrite;
   assign o_wr_cell   = sel_rewrite ? i_rw_cell : i_pre_cell[0];
-  assign o_wr_data   = sel_rewrite ? i_rw_data : data_r[head_r];
+  assign o_wr_data   = {cell_data[CELL_BITS-1:RW_BITS],
+                        sel_rewrite ? i_rw_data : cell_data[RW_BITS-1:0]};
 
   always_comb begin
     if (sel_rewrite) begin
@@ -115,15 +180,15 @@ module csw_ingress_wbuf
     end else begin
       o_wr_link.next0    = i_pre_cell[1];
       o_wr_link.next1    = i_pre_cell[2];
-      o_wr_link.last     = last_r[head_r];
-      o_wr_link.dw_count = dw_count_r[head_r];
+      o_wr_link.last     = last_r[lead_head_r];
+      o_wr_link.dw_count = dw_count_r[lead_head_r];
     end
   end
 
   assign o_rw_gnt    = sel_rewrite && i_wr_gnt;
   assign o_app_gnt   = sel_append && i_wr_gnt;
-  assign o_app_slot  = slot_r[head_r];
-  assign o_app_first = first_r[head_r];
+  assign o_app_slot  = slot_r[lead_head_r];
+  assign o_app_first = first_r[lead_head_r];
   assign pop         = skip_pop || o_app_gnt;
 
   always_ff @(posedge i_clk) begin
@@ -139,50 +204,51 @@ module csw_ingress_wbuf
   // ===========================================================================
   // Pointers and entry state
   // ===========================================================================
+  logic [WB_W-1:0] lead_count_nxt;
+  logic            lead_space_nxt;
+
+  assign lead_count_nxt = lead_count_r + WB_W'(lead_push) - WB_W'(pop);
+  assign lead_space_nxt = (lead_count_nxt != WB_W'(LEAD_DEPTH));
+  assign o_space_nxt    = i_next_half ? tail_space_nxt : lead_space_nxt;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r     <= '0;
-      tail_r     <= '0;
-      count_r    <= '0;
-      resolved_r <= '0;
-      skip_r     <= '0;
+      lead_head_r  <= '0;
+      lead_tail_r  <= '0;
+      lead_count_r <= '0;
+      resolved_r   <= '0;
+      skip_r       <= '0;
+      tail_r       <= '0;
     end else begin
-      if (i_push) begin
-        tail_r             <= next_entry(tail_r);
-        resolved_r[tail_r] <= 1'b0;
+      if (lead_push) begin
+        lead_tail_r             <= next_lead(lead_tail_r);
+        resolved_r[lead_tail_r] <= 1'b0;
       end
       if (pop) begin
-        head_r <= next_entry(head_r);
+        lead_head_r <= next_lead(lead_head_r);
       end
       if (i_resolve) begin
         resolved_r[i_resolve_entry] <= 1'b1;
         skip_r[i_resolve_entry]     <= i_resolve_skip;
+        tail_r[i_resolve_entry]     <= i_resolve_tail;
       end
-      count_r <= count_r + WB_W'(i_push) - WB_W'(pop);
+      lead_count_r <= lead_count_nxt;
     end
   end
 
   // Entry contents need no reset, they are read only once resolved
   always_ff @(posedge i_clk) begin
-    if (i_fill) begin
-      if (BEAT_BITS == CELL_BITS) begin
-        data_r[tail_r] <= CELL_BITS'(i_fill_data);
-      end else if (i_fill_half) begin
-        data_r[tail_r][CELL_BITS-1-:BEAT_BITS] <= i_fill_data;
-      end else begin
-        data_r[tail_r][BEAT_BITS-1:0] <= i_fill_data;
-      end
+    if (lead_push) begin
+      lead_r[lead_tail_r] <= i_fill_data;
     end
-    if (i_push) begin
-      last_r[tail_r]     <= i_push_last;
-      dw_count_r[tail_r] <= i_push_dw_count;
+    if (i_convert) begin
+      lead_r[i_convert_entry][0] <= 1'b0;
     end
     if (i_resolve) begin
-      first_r[i_resolve_entry] <= i_resolve_first;
-      slot_r[i_resolve_entry]  <= i_resolve_slot;
-      if (i_resolve_convert) begin
-        data_r[i_resolve_entry][0] <= 1'b0;
-      end
+      first_r[i_resolve_entry]    <= i_resolve_first;
+      slot_r[i_resolve_entry]     <= i_resolve_slot;
+      last_r[i_resolve_entry]     <= i_resolve_last;
+      dw_count_r[i_resolve_entry] <= i_resolve_dw_count;
     end
   end
 
@@ -191,16 +257,28 @@ module csw_ingress_wbuf
   // ===========================================================================
 `ifndef SYNTHESIS
   a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (count_r == WB_W'(WB_DEPTH)) |-> !i_push || pop);
+    lead_count_r == WB_W'(LEAD_DEPTH) |-> !lead_push || pop);
   a_resolve_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_resolve |-> !resolved_r[i_resolve_entry]);
+  a_convert_unresolved : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_convert |-> !resolved_r[i_convert_entry]);
+  // The second half of a cell without one is not written through and may change
   a_req_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req && !i_wr_gnt |=> o_wr_req && $stable(o_wr_cell) && $stable(o_wr_data)
+    o_wr_req && !i_wr_gnt |=> o_wr_req && $stable(o_wr_cell) && $stable(o_wr_data[BEAT_BITS-1:0])
                              && $stable(o_wr_link) && $stable(o_wr_pop));
+  if (HALVES > 1) begin : g_half_held
+    a_req_held_half : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req && !i_wr_gnt && (o_wr_link.dw_count > 4'(BEAT_DW))
+      |=> $stable(o_wr_data[CELL_BITS-1:CELL_BITS-BEAT_BITS]));
+  end
   a_pop_needs_pre : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_req && o_wr_pop |-> i_pre_valid);
   a_rewrite_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rw_req && !o_rw_gnt |=> i_rw_req);
+  if (HALVES == 1) begin : g_full_cells
+    a_no_half : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_fill && i_fill_half) && !(i_resolve && i_resolve_tail));
+  end
 `endif
 
 endmodule
