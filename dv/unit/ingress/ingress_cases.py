@@ -60,7 +60,12 @@ class IngressEnv:
         self.evt = []
         self.beats = []
         self.gnt_rate = 1.0
+        self.gnt_wait = 0
+        self.waited = 0
         self.ready_rate = 1.0
+        self.ret_rate = None
+        self.writes = []
+        self.link = True
         self.stalls = 0
         self.errors = []
 
@@ -133,7 +138,7 @@ class IngressEnv:
             await RisingEdge(dut.i_clk)
             self.drive_pre()
             await FallingEdge(dut.i_clk)
-            if self.beats:
+            if self.beats and self.link:
                 beat = self.beats[0]
                 dut.i_rx_valid.value = 1
                 dut.i_rx_data.value = beat["data"]
@@ -147,7 +152,14 @@ class IngressEnv:
             else:
                 dut.i_rx_valid.value = 0
 
-            if int(dut.o_wr_req.value) and self.rng.random() < self.gnt_rate:
+            grant = False
+            if int(dut.o_wr_req.value):
+                if self.waited < self.gnt_wait:
+                    self.waited += 1
+                else:
+                    grant = self.rng.random() < self.gnt_rate
+            if grant:
+                self.waited = self.rng.randrange(self.gnt_wait + 1) if self.gnt_wait else 0
                 dut.i_wr_gnt.value = 1
                 cell = int(dut.o_wr_cell.value)
                 link = unpack(LINK, int(dut.o_wr_link.value))
@@ -156,6 +168,7 @@ class IngressEnv:
                             or link["next1"] != self.pre[2]:
                         self.errors.append("append write does not use the preallocated cells")
                     self.pre = self.pre[1:] + [self.alloc()]
+                    self.writes.append(cell)
                 self.cells[cell] = (int(dut.o_wr_data.value), link)
             else:
                 dut.i_wr_gnt.value = 0
@@ -174,7 +187,8 @@ class IngressEnv:
             dut.i_cfg_ready.value = cfg_ready
             if int(dut.o_cfg_valid.value) and cfg_ready:
                 self.cfg.append(unpack(CFG_REQ, int(dut.o_cfg_req.value)))
-            ret_ready = int(self.rng.random() < self.ready_rate)
+            ret_rate = self.ready_rate if self.ret_rate is None else self.ret_rate
+            ret_ready = int(self.rng.random() < ret_rate)
             dut.i_ret_ready.value = ret_ready
             if int(dut.o_ret_valid.value) and ret_ready:
                 self.ret.append((int(dut.o_ret_cls.value), int(dut.o_ret_data.value)))
@@ -182,6 +196,24 @@ class IngressEnv:
             for i, name in enumerate(EVT_BITS):
                 if evt >> i & 1:
                     self.evt.append(name)
+
+    async def cut_link(self, after_beats: int, down_cycles: int = 20):
+        """Drop link-up once after_beats beats of the queued TLP have been taken."""
+        dut = self.dut
+        queued = len(self.beats)
+        while queued - len(self.beats) < after_beats:
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        self.link = False
+        dut.i_rx_valid.value = 0
+        dut.i_port_up.value = ((1 << PORTS) - 1) & ~(1 << self.port)
+        while self.beats and not self.beats[0]["sop"]:
+            self.beats.pop(0)
+        for _ in range(down_cycles):
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_port_up.value = (1 << PORTS) - 1
+        self.link = True
 
     async def idle(self, cycles: int = 30):
         while self.beats:
@@ -403,3 +435,109 @@ async def test_completion_routing(dut):
     want = [port for bus, port in expected.items() if port != env.port]
     assert got == want, (got, want)
     assert env.evt.count("cpl_drop") == 4 - len(want)
+
+
+@cocotb.test()
+async def test_grant_waits(dut):
+    """Store grants after up to five cycles, with credit returns held back."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.gnt_wait = 5
+    env.ready_rate = 0.7
+    env.ret_rate = 0.3
+    target = 3 if env.port != 3 else 4
+    sent = []
+    for i in range(40):
+        length = env.rng.choice([1, 1, 3, 4, 8, 9, 32, 64])
+        addr = mem_addr(target) + 0x400 if i % 3 else ((0x100000 + 0x10 * target) << 20) + 0x80
+        sent.append(wire(mwr(addr, length, tag=i, td=(i % 5 == 0))))
+        env.send(sent[-1])
+    for i in range(6):
+        env.send(wire(mwr(mem_addr(target) + 0xffc, 2, tag=100 + i)))
+    await env.idle(400)
+    env.check()
+    assert env.stalls > 0, "grant waits never back-pressured the stream"
+    assert len(env.enq) == len(sent), (len(env.enq), len(sent))
+    for item, data in zip(env.enq, sent):
+        assert env.chain(item["desc"]["cell0"], item["desc"]["dwords"]) == data, "stored bytes differ"
+    assert env.evt == ["malformed"] * 6, env.evt
+    assert env.ret == [(P, 1)] * 6, env.ret
+    assert not env.disc, env.disc
+
+
+async def cut_case(env, target, beats, length, tag):
+    """Send a write, drop link-up after beats beats, return the cells written for it."""
+    await env.idle()
+    mark = len(env.writes)
+    disc_mark = len(env.disc)
+    ret_mark = len(env.ret)
+    env.send(wire(mwr(mem_addr(target) + 0x100, length, tag=tag)))
+    await env.cut_link(beats)
+    await env.idle(60)
+    written = env.writes[mark:]
+    # The header is parsed in the cycle after its transfer, so a TLP cut in
+    # that cycle is never charged and stores nothing.
+    charged = beats > 1
+    cells_per_beat = 1 if env.beat_dw == CELL_DW else 0.5
+    assert len(written) == (int(beats * cells_per_beat) if charged else 0), (beats, written)
+    disc = env.disc[disc_mark:]
+    if written:
+        assert len(disc) == 1, disc
+        assert disc[0][0] == written[0] and disc[0][2] == len(written), (disc, written)
+        if len(written) > 1:
+            assert disc[0][1] == written[1], (disc, written)
+    else:
+        assert not disc, disc
+    assert env.ret[ret_mark:] == ([(P, (length + 3) // 4)] if charged else []), env.ret[ret_mark:]
+    return written
+
+
+@cocotb.test()
+async def test_link_down_cut(dut):
+    """A TLP cut by link-down hands the discard engine exactly the cells written."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.ret_rate = 0.5
+    target = 1 if env.port != 1 else 2
+    await cut_case(env, target, 5, 64, tag=1)
+    await cut_case(env, target, 1, 64, tag=2)
+    await cut_case(env, target, 4, 100, tag=3)
+    await cut_case(env, target, 3, 32, tag=4)
+    env.gnt_wait = 3
+    await cut_case(env, target, 6, 120, tag=5)
+    env.gnt_wait = 0
+    after = wire(mwr(mem_addr(target) + 0x40, 16, tag=6))
+    env.send(after)
+    await env.idle()
+    env.check()
+    assert len(env.enq) == 1 and env.chain(env.enq[0]["desc"]["cell0"], len(after) // 4) == after
+    assert not env.evt, env.evt
+
+
+@cocotb.test()
+async def test_short_payload(dut):
+    """A payload shorter than Length is malformed and every written cell is discarded."""
+    env = IngressEnv(dut)
+    await env.start()
+    env.gnt_wait = 2
+    env.ret_rate = 0.4
+    target = 4 if env.port != 4 else 3
+    for length, cut in ((40, 20), (64, 1), (9, 5), (128, 100)):
+        await env.idle()
+        mark = len(env.writes)
+        disc_mark = len(env.disc)
+        data = wire(mwr(mem_addr(target) + 0x200, length, tag=length))
+        env.send(data, cut=cut)
+        await env.idle(60)
+        written = env.writes[mark:]
+        stored_dw = len(data) // 4 - cut
+        beats = -(-stored_dw // env.beat_dw)
+        cells = beats if env.beat_dw == CELL_DW else -(-beats // 2)
+        assert len(written) == cells, (length, cut, written)
+        disc = env.disc[disc_mark:]
+        assert len(disc) == 1 and disc[0][0] == written[0] and disc[0][2] == cells, (disc, written)
+        if cells > 1:
+            assert disc[0][1] == written[1], (disc, written)
+    env.check()
+    assert env.evt == ["malformed"] * 4 and not env.enq, (env.evt, env.enq)
+    assert env.ret == [(P, (n + 3) // 4) for n in (40, 64, 9, 128)], env.ret
