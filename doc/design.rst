@@ -118,21 +118,89 @@ one-beat TLP in cycle 0 to ``o_enq_valid`` is 4 cycles:
 ===== ===========================================================
 Cycle Step
 ===== ===========================================================
-1     Beat registered, header parse, snapshot, head cell write
-2     Window compare, first stage
-3     Window compare, second stage, route, end checks, decision
+1     Beat registered, header parse, snapshot, window compare first
+      stage, credit check
+2     Head cell write, window compare second stage, route
+3     End checks, decision
 4     Head rewrite granted where needed, enqueue
 ===== ===========================================================
 
-The first four header dwords of each TLP travel down the decode stages. All
-cells are written as they fill. A Type 1 configuration request for device 0 on
-a downstream bridge's secondary bus is converted to Type 0 as its head cell is
-written, because the bus compare is done in the parse cycle and the request
-fits one cell. Only a UR completion (3 dwords) rewrites the head cell at the
+3.1 Intake and cell buffer
+--------------------------
+
+``o_rx_ready`` is a flop gated only by reset and ``link_up``. It is computed
+from the next state of the buffer and of the parse stage, so a beat offered
+while ready is high always has a place. Every beat is written into the cell
+buffer as it is transferred, and the first four dwords of a first beat are
+also registered for the parse. A beat is resolved (kept or skipped) in the
+next cycle, when its TLP's header has been checked, and a cell is requested
+from the store once its last beat is resolved. Cells of one TLP are requested
+in order, each carrying the two preallocated cells after it.
+
+The buffer has a lead lane, holding the first beat of each cell and the cell's
+state, and on 128-bit ports a tail lane for second beats. The depths are set by
+the two cycles from a transfer to the earliest write request and by the
+registered ready, as the following table shows.
+
+============ ===== ========== ================================================
+Lane         Depth Entry bits Sized for
+============ ===== ========== ================================================
+Lead, port 0 3     256        One-beat TLPs back to back with no grant wait
+Lead, 1 to 4 3     128        One-beat TLPs back to back with no grant wait
+Tail, 1 to 4 2     128        Two-beat cells at full rate with grant waits of
+                              up to one cycle
+============ ===== ========== ================================================
+
+A longer grant wait lowers ``o_rx_ready`` until the buffer drains, so the
+ingress stays correct for any wait. Port 0 needs 0.84 cells per cycle at
+126 Gb/s against one per cycle offered by the stream, and ports 1 to 4 need
+0.41 against 0.5, which leaves room for occasional waits.
+
+3.2 Decode and routing
+----------------------
+
+All configuration inputs of a TLP's decode are sampled in the cycle its
+header is parsed. Each bridge that a TLP from this port can reach has one
+comparator set, whose operands are chosen from the Type field as the following
+table shows. A port never routes back to itself, so its own bridge has no set,
+and port 0 compares only the downstream bridges and the internal bus number.
+
+================ ============================= ===============================
+Routing kind     Wide pair (32 bits)           Narrow pairs (12 bits)
+================ ============================= ===============================
+Memory, message  Address 63:32 against the     Address 31:20 against the
+by address       prefetchable base and limit   prefetchable low bits and the
+                 63:32                         memory window
+I/O              Address 31:12 against the I/O Unused
+                 window in bits 19:0
+ID, config       Bus against the secondary and Unused
+                 subordinate bus in bits 7:0
+================ ============================= ===============================
+
+The first stage registers, per bridge, the compare of the upper 32 bits
+(above, equal) and of the low bits, so no 64-bit compare is done in one cycle.
+The second stage finishes the prefetchable compare, lets the lowest
+downstream bridge claim, applies the enables of the snapshot and writes the
+route into the TLP's slot. A request at port k that hits bridge k's own window
+is unsupported because that window lies within the upstream bridge's windows,
+and a request in the upstream bridge's windows but in no downstream window is
+unsupported. With windows programmed outside the upstream bridge's windows, a
+request for bridge k's own window from port k is sent upstream.
+
+Up to three TLPs are held in slots between the parse and the decision (class,
+credits, dword count, route, cells, and the completion fields needed for a UR
+completion). Three slots let one-beat TLPs follow each other every cycle.
+
+A Type 1 configuration request for device 0 on a downstream bridge's
+secondary bus is converted to Type 0 in the parse cycle, before its head cell
+is written. Only a UR completion (3 dwords) rewrites the head cell at the
 decision, and the rewrite is granted before the enqueue. The digest needs no
-change in either case, because bit 0 of the Type field is a variant bit. No more cells are stored than the Length field implies, and none for
-a TLP that exceeds the credits available. Further beats are accepted and
-discarded.
+change in either case, because bit 0 of the Type field is a variant bit. No
+more cells are stored than the Length field implies, and none for a TLP that
+exceeds the credits available. Further beats are accepted and discarded.
+
+3.3 Decision
+------------
 
 The decision of each TLP is one of the following:
 
@@ -141,15 +209,20 @@ The decision of each TLP is one of the following:
 * unsupported non-posted: rewrite the head cell as a UR completion and
   enqueue it on the ingress port's own completion list,
 * drop: give the chain to the discard engine (unless no cell was stored) and
-  return the credits through ``o_ret_*``. The data credit return is 9 bits
-  wide, because a malformed header can claim up to 256 data credits.
+  return the credits through ``o_ret_*`` if the TLP consumed any. The data
+  credit return is 9 bits wide, because a malformed header can claim up to
+  256 data credits. A return is taken when ``o_ret_valid`` and
+  ``i_ret_ready`` are both high.
 
 The ingress keeps its own count of credits received per class
 (``o_cr_hdr``, ``o_cr_data``) and checks each header against the limits of
-``csw_fc`` (``i_cl_*``). A configuration write handed to ``csw_cfg`` is a
-barrier: the next header is not parsed until ``csw_cfg`` has accepted the
-write. ``csw_cfg`` applies a write accepted in cycle t so that a snapshot taken
-in cycle t+1 sees it.
+``csw_fc`` (``i_cl_*``) in the parse cycle. A configuration request at port 0
+is a barrier: the next header is not parsed until the request's decision has
+completed, which for a configuration write handed to ``csw_cfg`` means the
+write has been accepted. ``csw_cfg`` applies a write accepted in cycle t so
+that a snapshot taken in cycle t+1 sees it. Because only one configuration
+request is in flight, its fields are held in one register of port 0, and
+ports 1 to 4 have none.
 
 A descriptor written by the ingress carries, for a forwarded TLP, its first two
 cells, its dword count, its data credits (``tx_data`` and ``ret_data``), the
@@ -157,6 +230,19 @@ Relaxed Ordering bit for completions, ``stamp_src`` and ``ret_src`` equal to
 the ingress port and ``ret_cls`` equal to the TLP's class. For a UR completion
 ``tx_data`` is 0, ``ret_cls`` is the request's class and ``ret_data`` its data
 credits.
+
+3.4 Cut and short TLPs
+----------------------
+
+A TLP cut by link-down is abandoned and a TLP whose payload is shorter than
+its Length is malformed. Both are dropped once every cell already requested
+has been granted, and ``o_disc_cells`` is exactly the number of cells written.
+The last written cell's link names two preallocated cells that were never
+written and stay with the writer, and a first beat of a 128-bit port whose
+second beat never came is not written. A cut TLP whose header was parsed
+while the link was up has consumed credits, and they are returned. A header
+still in the parse register when the link drops consumes nothing and stores
+nothing.
 
 4. Ordering Queues
 ==================
