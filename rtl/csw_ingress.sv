@@ -89,6 +89,7 @@ module csw_ingress
   logic [HDR_BITS-1:0]      hdr_r;
   logic                     phase_r;
   logic                     p1_stall;
+  logic                     p1_cut_r;
   logic                     p1_go;
   logic                     parse;
 
@@ -219,15 +220,19 @@ module csw_ingress
   assign stall_nxt    = p1_valid_nxt && p1_sop_nxt
                         && (barrier_nxt || (slot_count_nxt == SLOT_W'(SLOTS)));
 
+  // A header held in the beat register while the link goes down belongs to
+  // the old link, even if it is parsed after the link has come back.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r    <= 1'b1;
       phase_r    <= 1'b0;
       p1_valid_r <= 1'b0;
+      p1_cut_r   <= 1'b0;
     end else begin
       ready_r    <= !stall_nxt && space_nxt;
       phase_r    <= phase_nxt;
       p1_valid_r <= p1_valid_nxt;
+      p1_cut_r   <= p1_stall && (p1_cut_r || !port_up);
     end
   end
 
@@ -288,8 +293,8 @@ module csw_ingress
   assign avail_data  = i_cl_data[info.cls] - sel_cr_data;
   assign data_sum    = sel_cr_data + DCRED_W'(info.credits);
   assign credit_ok   = (avail_hdr != '0) && (DCRED_W'(need) <= avail_data);
-  assign consume     = parse && port_up && info.known && credit_ok;
-  assign overflow    = parse && port_up && info.known && !credit_ok;
+  assign consume     = parse && port_up && !p1_cut_r && info.known && credit_ok;
+  assign overflow    = parse && port_up && !p1_cut_r && info.known && !credit_ok;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -345,7 +350,7 @@ module csw_ingress
   assign end_now       = p1_go && tlp_live && p1_eop_r;
   assign len_err       = (dw_now != implied_now);
   assign open_after    = p1_go ? (tlp_live && !p1_eop_r) : cur_open_r;
-  assign abandon       = !port_up && (parse || open_after);
+  assign abandon       = (!port_up || p1_cut_r) && (parse || open_after);
 
   // A first half waiting for its second when the link drops is never written
   assign drop_half     = !port_up && phase_r;

@@ -66,6 +66,7 @@ class IngressEnv:
         self.ret_rate = None
         self.writes = []
         self.link = True
+        self.enq_hold = False
         self.stalls = 0
         self.errors = []
 
@@ -173,7 +174,7 @@ class IngressEnv:
             else:
                 dut.i_wr_gnt.value = 0
 
-            enq_ready = int(self.rng.random() < self.ready_rate)
+            enq_ready = int(self.rng.random() < self.ready_rate and not self.enq_hold)
             dut.i_enq_ready.value = enq_ready
             if int(dut.o_enq_valid.value) and enq_ready:
                 self.enq.append(dict(port=int(dut.o_enq_port.value), cls=int(dut.o_enq_cls.value),
@@ -541,3 +542,32 @@ async def test_short_payload(dut):
     env.check()
     assert env.evt == ["malformed"] * 4 and not env.enq, (env.evt, env.enq)
     assert env.ret == [(P, (n + 3) // 4) for n in (40, 64, 9, 128)], env.ret
+
+
+@cocotb.test()
+async def test_link_down_while_stalled(dut):
+    """A header held back by full slots across a link-down is abandoned."""
+    env = IngressEnv(dut)
+    await env.start()
+    target = 2 if env.port != 2 else 3
+    env.enq_hold = True
+    kept = [wire(mwr(mem_addr(target) + 0x10 * i, 4, tag=i)) for i in range(4)]
+    for data in kept:
+        env.send(data)
+    for _ in range(30):
+        await RisingEdge(dut.i_clk)
+    assert not env.beats
+    env.send(wire(mwr(mem_addr(target) + 0x80, 16, tag=9)))
+    await env.cut_link(1, down_cycles=10)
+    for _ in range(10):
+        await RisingEdge(dut.i_clk)
+    env.enq_hold = False
+    after = wire(mwr(mem_addr(target) + 0xc0, 8, tag=10))
+    env.send(after)
+    await env.idle(60)
+    env.check()
+    sent = kept + [after]
+    assert len(env.enq) == len(sent), env.enq
+    for item, data in zip(env.enq, sent):
+        assert env.chain(item["desc"]["cell0"], item["desc"]["dwords"]) == data, "stored bytes differ"
+    assert not env.ret and not env.evt, (env.ret, env.evt)
