@@ -46,7 +46,7 @@ class IngressEnv:
         self.dut = dut
         self.port = int(dut.PORT_ID.value)
         self.beat_dw = int(dut.BEAT_DW.value)
-        self.rng = random.Random(7 + self.port)
+        self.rng = random.Random(7 + self.port + 1000 * (cocotb.RANDOM_SEED - 1))
         self.cfgs = bridge_cfgs()
         self.cl = [[200, 2000] for _ in range(3)]
         self.cr = [[0, 0] for _ in range(3)]
