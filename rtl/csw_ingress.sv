@@ -281,18 +281,20 @@ module csw_ingress
   // ===========================================================================
   // The class is chosen before the subtraction, so one subtractor per field
   // serves the three classes.
+  // A header credit is available exactly when the limit differs from the
+  // count received, so no subtraction is needed for it.
   logic [HCRED_W-1:0] sel_cr_hdr;
   logic [DCRED_W-1:0] sel_cr_data;
-  logic [HCRED_W-1:0] avail_hdr;
+  logic               hdr_avail;
   logic [DCRED_W-1:0] avail_data;
   logic [DCRED_W-1:0] data_sum;
 
   assign sel_cr_hdr  = cr_hdr_r[info.cls];
   assign sel_cr_data = cr_data_r[info.cls];
-  assign avail_hdr   = i_cl_hdr[info.cls] - sel_cr_hdr;
+  assign hdr_avail   = (i_cl_hdr[info.cls] != sel_cr_hdr);
   assign avail_data  = i_cl_data[info.cls] - sel_cr_data;
   assign data_sum    = sel_cr_data + DCRED_W'(info.credits);
-  assign credit_ok   = (avail_hdr != '0) && (DCRED_W'(need) <= avail_data);
+  assign credit_ok   = hdr_avail && (DCRED_W'(need) <= avail_data);
   assign consume     = parse && port_up && !p1_cut_r && info.known && credit_ok;
   assign overflow    = parse && port_up && !p1_cut_r && info.known && !credit_ok;
 
@@ -792,7 +794,7 @@ module csw_ingress
   a_overflow_no_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && sl_overflow_r[free_ptr_r] |-> head_cells == '0);
   a_credit_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    consume |-> (avail_hdr >= 8'd1) && (DCRED_W'(info.credits) <= avail_data));
+    consume |-> ((i_cl_hdr[info.cls] - sel_cr_hdr) >= 8'd1) && (DCRED_W'(info.credits) <= avail_data));
   a_no_alloc_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     parse |-> slot_count_r < SLOT_W'(SLOTS));
   a_fwd_has_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
