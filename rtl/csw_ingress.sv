@@ -67,6 +67,7 @@ module csw_ingress
 );
 
   localparam int HALVES  = CELL_DW / BEAT_DW;
+  localparam bit STAGED  = (HALVES == 1);          // cells leave the beat register whole
   localparam int CNT_MAX = 2 ** CELL_CNT_W - 1;
   localparam int DW_MAX  = 2 ** LEN_W - 1;
 
@@ -87,8 +88,11 @@ module csw_ingress
   logic                     p1_half_r;
   logic [WB_W-1:0]          p1_entry_r;
   logic [HDR_BITS-1:0]      hdr_r;
+  logic [BEAT_DW*32-1:0]    p1_data_r;
+  logic [HDR_BITS-1:0]      hdr;
   logic                     phase_r;
   logic                     p1_stall;
+  logic                     p1_hold;
   logic                     p1_cut_r;
   logic                     p1_go;
   logic                     parse;
@@ -144,6 +148,7 @@ module csw_ingress
   // Cell buffer
   logic [WB_W-1:0]          fill_entry;
   logic                     space_nxt;
+  logic                     lead_room;
   logic                     resolve;
   logic                     drop_half;
   logic                     keep_cell;
@@ -201,9 +206,12 @@ module csw_ingress
   // Stream intake
   // ===========================================================================
   // Ready is registered from the next state, so the link layer sees a flop
-  // gated only by reset and link-up. A beat is written into the cell buffer
-  // as it is transferred, and resolved (kept or skipped) one cycle later when
-  // its TLP's header has been checked.
+  // gated only by reset and link-up. On port 0 a beat is a whole cell and
+  // moves from the beat register into the cell buffer when it is resolved
+  // (kept or skipped), in the cycle its TLP's header is checked; the beat
+  // register waits while the buffer is full. On ports 1 to 4 a beat is
+  // written into the cell buffer as it is transferred and resolved one cycle
+  // later.
   logic p1_valid_nxt;
   logic p1_sop_nxt;
   logic phase_nxt;
@@ -213,12 +221,14 @@ module csw_ingress
   assign rx_fire    = i_rx_valid && o_rx_ready;
   assign cell_end   = (HALVES == 1) || i_rx_eop || phase_r;
   assign p1_stall   = p1_valid_r && p1_sop_r && (barrier_r || (slot_count_r == SLOT_W'(SLOTS)));
+  assign p1_hold    = p1_stall || (STAGED && p1_valid_r && !lead_room);
 
-  assign p1_valid_nxt = rx_fire || p1_stall;
+  assign p1_valid_nxt = rx_fire || p1_hold;
   assign p1_sop_nxt   = rx_fire ? i_rx_sop : p1_sop_r;
   assign phase_nxt    = port_up && (rx_fire ? ((HALVES > 1) && !cell_end) : phase_r);
-  assign stall_nxt    = p1_valid_nxt && p1_sop_nxt
-                        && (barrier_nxt || (slot_count_nxt == SLOT_W'(SLOTS)));
+  assign stall_nxt    = p1_valid_nxt
+                        && ((p1_sop_nxt && (barrier_nxt || (slot_count_nxt == SLOT_W'(SLOTS))))
+                            || (STAGED && !space_nxt));
 
   // A header held in the beat register while the link goes down belongs to
   // the old link, even if it is parsed after the link has come back.
@@ -229,10 +239,10 @@ module csw_ingress
       p1_valid_r <= 1'b0;
       p1_cut_r   <= 1'b0;
     end else begin
-      ready_r    <= !stall_nxt && space_nxt;
+      ready_r    <= !stall_nxt && (STAGED || space_nxt);
       phase_r    <= phase_nxt;
       p1_valid_r <= p1_valid_nxt;
-      p1_cut_r   <= p1_stall && (p1_cut_r || !port_up);
+      p1_cut_r   <= p1_hold && (p1_cut_r || !port_up);
     end
   end
 
@@ -245,12 +255,25 @@ module csw_ingress
       p1_half_r  <= phase_r;
       p1_entry_r <= fill_entry;
     end
-    if (rx_fire && i_rx_sop) begin
+    if (STAGED && rx_fire) begin
+      p1_data_r <= i_rx_data;
+    end
+    if (!STAGED && rx_fire && i_rx_sop) begin
       hdr_r <= HDR_BITS'(i_rx_data);
     end
   end
 
-  assign p1_go = p1_valid_r && !p1_stall;
+  if (STAGED) begin : g_hdr_beat
+    logic unused_hdr;
+    assign hdr        = p1_data_r[HDR_BITS-1:0];
+    assign unused_hdr = ^hdr_r;
+  end else begin : g_hdr_reg
+    logic unused_beat;
+    assign hdr         = hdr_r;
+    assign unused_beat = ^p1_data_r;
+  end
+
+  assign p1_go = p1_valid_r && !p1_hold;
   assign parse = p1_go && p1_sop_r;
 
   // ===========================================================================
@@ -263,7 +286,7 @@ module csw_ingress
     .i_rst_n       (i_rst_n),
     .i_parse       (parse),
     .i_slot        (alloc_ptr_r),
-    .i_hdr         (hdr_r),
+    .i_hdr         (hdr),
     .i_bridge_cfg  (i_bridge_cfg),
     .i_port_up     (i_port_up),
     .o_info        (info),
@@ -392,16 +415,17 @@ module csw_ingress
   ) u_wbuf (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
-    .i_fill             (rx_fire),
+    .i_fill             (STAGED ? p1_go : rx_fire),
     .i_fill_half        (phase_r),
-    .i_fill_data        (i_rx_data),
+    .i_fill_data        (STAGED ? p1_data_r : i_rx_data),
     .o_fill_entry       (fill_entry),
     .i_next_half        (phase_nxt),
     .o_space_nxt        (space_nxt),
+    .o_room             (lead_room),
     .i_convert          (parse && convert),
-    .i_convert_entry    (p1_entry_r),
+    .i_convert_entry    (STAGED ? fill_entry : p1_entry_r),
     .i_resolve          (resolve || drop_half),
-    .i_resolve_entry    (resolve ? p1_entry_r : fill_entry),
+    .i_resolve_entry    ((resolve && !STAGED) ? p1_entry_r : fill_entry),
     .i_resolve_skip     (!resolve || !keep_cell),
     .i_resolve_first    (cell_first),
     .i_resolve_slot     (slot_now),
@@ -770,7 +794,7 @@ module csw_ingress
   a_rx_ready_down : assert property (@(posedge i_clk)
     !i_rst_n || !port_up |-> !o_rx_ready);
   a_rx_no_stall_fire : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rx_fire |-> !p1_stall);
+    rx_fire |-> !p1_valid_r || p1_go);
   a_enq_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(o_enq_desc) && $stable(o_enq_port)
                                    && $stable(o_enq_cls));

@@ -10,7 +10,8 @@ package csw_ingress_pkg;
   // ---------------------------------------------------------------------------
   localparam int SLOTS       = 3;                  // TLPs between parse and decision
   localparam int SLOT_W      = 2;
-  localparam int LEAD_DEPTH  = 3;                  // cells waiting for a store grant
+  localparam int LEAD_UP     = 2;                  // cells behind the beat register, port 0
+  localparam int LEAD_DN     = 3;                  // first halves of cells, 128-bit ports
   localparam int TAIL_DEPTH  = 2;                  // second halves, 128-bit ports only
   localparam int WB_W        = 2;
   localparam int LEN_W       = 11;                 // Length in dwords, 1 to 1024

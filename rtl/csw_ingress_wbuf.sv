@@ -18,6 +18,7 @@ module csw_ingress_wbuf
   output logic [WB_W-1:0]                 o_fill_entry,
   input  logic                            i_next_half,
   output logic                            o_space_nxt,
+  output logic                            o_room,
 
   // Type 1 to Type 0 conversion, in the parse cycle
   input  logic                            i_convert,
@@ -56,8 +57,10 @@ module csw_ingress_wbuf
   input  logic                            i_wr_gnt
 );
 
-  localparam int BEAT_BITS = BEAT_DW * 32;
-  localparam int HALVES    = CELL_DW / BEAT_DW;
+  localparam int BEAT_BITS  = BEAT_DW * 32;
+  localparam int HALVES     = CELL_DW / BEAT_DW;
+  localparam int LEAD_DEPTH = (HALVES == 1) ? LEAD_UP : LEAD_DN;
+  localparam int LEAD_W     = $clog2(LEAD_DEPTH);
 
   typedef enum logic [1:0] {
     OWN_NONE    = 2'd0,
@@ -65,12 +68,12 @@ module csw_ingress_wbuf
     OWN_REWRITE = 2'd2
   } owner_e;
 
-  function automatic logic [WB_W-1:0] next_lead(input logic [WB_W-1:0] entry);
-    return (entry == WB_W'(LEAD_DEPTH - 1)) ? '0 : entry + 1'b1;
+  function automatic logic [LEAD_W-1:0] next_lead(input logic [LEAD_W-1:0] entry);
+    return (entry == LEAD_W'(LEAD_DEPTH - 1)) ? '0 : entry + 1'b1;
   endfunction
 
-  function automatic logic [WB_W-1:0] prev_lead(input logic [WB_W-1:0] entry);
-    return (entry == '0) ? WB_W'(LEAD_DEPTH - 1) : entry - 1'b1;
+  function automatic logic [LEAD_W-1:0] prev_lead(input logic [LEAD_W-1:0] entry);
+    return (entry == '0) ? LEAD_W'(LEAD_DEPTH - 1) : entry - 1'b1;
   endfunction
 
   // ===========================================================================
@@ -85,8 +88,10 @@ module csw_ingress_wbuf
   logic [LEAD_DEPTH-1:0] skip_r;
   logic [LEAD_DEPTH-1:0] tail_r;
 
-  logic [WB_W-1:0]      lead_head_r;
-  logic [WB_W-1:0]      lead_tail_r;
+  logic [LEAD_W-1:0]    lead_head_r;
+  logic [LEAD_W-1:0]    lead_tail_r;
+  logic [LEAD_W-1:0]    resolve_entry;
+  logic [LEAD_W-1:0]    convert_entry;
   logic [WB_W-1:0]      lead_count_r;
   owner_e               owner_r;
 
@@ -101,7 +106,12 @@ module csw_ingress_wbuf
   logic [CELL_BITS-1:0] cell_data;
 
   assign lead_push    = i_fill && !i_fill_half;
-  assign o_fill_entry = i_fill_half ? prev_lead(lead_tail_r) : lead_tail_r;
+  assign o_fill_entry  = WB_W'(i_fill_half ? prev_lead(lead_tail_r) : lead_tail_r);
+  assign resolve_entry = LEAD_W'(i_resolve_entry);
+  assign convert_entry = LEAD_W'(i_convert_entry);
+
+  logic unused_entry;
+  assign unused_entry = ^{i_resolve_entry, i_convert_entry};
 
   // ===========================================================================
   // Tail lane, second beat of a cell on 128-bit ports
@@ -210,6 +220,7 @@ module csw_ingress_wbuf
   assign lead_count_nxt = lead_count_r + WB_W'(lead_push) - WB_W'(pop);
   assign lead_space_nxt = (lead_count_nxt != WB_W'(LEAD_DEPTH));
   assign o_space_nxt    = i_next_half ? tail_space_nxt : lead_space_nxt;
+  assign o_room         = (lead_count_r != WB_W'(LEAD_DEPTH));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -228,9 +239,9 @@ module csw_ingress_wbuf
         lead_head_r <= next_lead(lead_head_r);
       end
       if (i_resolve) begin
-        resolved_r[i_resolve_entry] <= 1'b1;
-        skip_r[i_resolve_entry]     <= i_resolve_skip;
-        tail_r[i_resolve_entry]     <= i_resolve_tail;
+        resolved_r[resolve_entry] <= 1'b1;
+        skip_r[resolve_entry]     <= i_resolve_skip;
+        tail_r[resolve_entry]     <= i_resolve_tail;
       end
       lead_count_r <= lead_count_nxt;
     end
@@ -242,13 +253,13 @@ module csw_ingress_wbuf
       lead_r[lead_tail_r] <= i_fill_data;
     end
     if (i_convert) begin
-      lead_r[i_convert_entry][0] <= 1'b0;
+      lead_r[convert_entry][0] <= 1'b0;
     end
     if (i_resolve) begin
-      first_r[i_resolve_entry]    <= i_resolve_first;
-      slot_r[i_resolve_entry]     <= i_resolve_slot;
-      last_r[i_resolve_entry]     <= i_resolve_last;
-      dw_count_r[i_resolve_entry] <= i_resolve_dw_count;
+      first_r[resolve_entry]    <= i_resolve_first;
+      slot_r[resolve_entry]     <= i_resolve_slot;
+      last_r[resolve_entry]     <= i_resolve_last;
+      dw_count_r[resolve_entry] <= i_resolve_dw_count;
     end
   end
 
@@ -259,9 +270,11 @@ module csw_ingress_wbuf
   a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lead_count_r == WB_W'(LEAD_DEPTH) |-> !lead_push || pop);
   a_resolve_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_resolve |-> !resolved_r[i_resolve_entry]);
+    i_resolve && !(lead_push && (resolve_entry == lead_tail_r)) |-> !resolved_r[resolve_entry]);
   a_convert_unresolved : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_convert |-> !resolved_r[i_convert_entry]);
+    i_convert && !(lead_push && (convert_entry == lead_tail_r)) |-> !resolved_r[convert_entry]);
+  a_push_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lead_push |-> lead_count_r != WB_W'(LEAD_DEPTH));
   // The second half of a cell without one is not written through and may change
   a_req_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_req && !i_wr_gnt |=> o_wr_req && $stable(o_wr_cell) && $stable(o_wr_data[BEAT_BITS-1:0])

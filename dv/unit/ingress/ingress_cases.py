@@ -478,9 +478,13 @@ async def cut_case(env, target, beats, length, tag):
     written = env.writes[mark:]
     # The header is parsed in the cycle after its transfer, so a TLP cut in
     # that cycle is never charged and stores nothing.
+    # Under grant waits the last beat can still sit in the beat register when
+    # the link drops, and is then not written.
     charged = beats > 1
     cells_per_beat = 1 if env.beat_dw == CELL_DW else 0.5
-    assert len(written) == (int(beats * cells_per_beat) if charged else 0), (beats, written)
+    expected = int(beats * cells_per_beat) if charged else 0
+    fewest = expected - 1 if env.gnt_wait and expected else expected
+    assert fewest <= len(written) <= expected, (beats, written)
     disc = env.disc[disc_mark:]
     if written:
         assert len(disc) == 1, disc
