@@ -130,12 +130,17 @@ Cycle Step
 
 ``o_rx_ready`` is a flop gated only by reset and ``link_up``. It is computed
 from the next state of the buffer and of the parse stage, so a beat offered
-while ready is high always has a place. Every beat is written into the cell
-buffer as it is transferred, and the first four dwords of a first beat are
-also registered for the parse. A beat is resolved (kept or skipped) in the
-next cycle, when its TLP's header has been checked, and a cell is requested
-from the store once its last beat is resolved. Cells of one TLP are requested
-in order, each carrying the two preallocated cells after it.
+while ready is high always has a place. A beat is resolved (kept or skipped)
+in the cycle after its transfer, when its TLP's header has been checked, and a
+cell is requested from the store in the cycle after its last beat is resolved.
+Cells of one TLP are requested in order, each carrying the two preallocated
+cells after it.
+
+On port 0 a beat is a whole cell. It is held in the beat register, from which
+the header is parsed, and moves into the cell buffer as it is resolved. The
+beat register waits while the buffer is full. On ports 1 to 4 a beat is
+written into the cell buffer as it is transferred, and the first beat of each
+TLP is also registered for the parse.
 
 The buffer has a lead lane, holding the first beat of each cell and the cell's
 state, and on 128-bit ports a tail lane for second beats. The depths are set by
@@ -145,7 +150,8 @@ registered ready, as the following table shows.
 ============ ===== ========== ================================================
 Lane         Depth Entry bits Sized for
 ============ ===== ========== ================================================
-Lead, port 0 3     256        One-beat TLPs back to back with no grant wait
+Lead, port 0 2     256        One-beat TLPs back to back with no grant wait,
+                              behind the 256-bit beat register
 Lead, 1 to 4 3     128        One-beat TLPs back to back with no grant wait
 Tail, 1 to 4 2     128        Two-beat cells at full rate with grant waits of
                               up to one cycle
@@ -239,10 +245,11 @@ its Length is malformed. Both are dropped once every cell already requested
 has been granted, and ``o_disc_cells`` is exactly the number of cells written.
 The last written cell's link names two preallocated cells that were never
 written and stay with the writer, and a first beat of a 128-bit port whose
-second beat never came is not written. A cut TLP whose header was parsed
+second beat never came is not written. On port 0 a beat still waiting in the beat register
+when the link drops is not written either. A cut TLP whose header was parsed
 while the link was up has consumed credits, and they are returned. A header
-still in the parse register when the link drops consumes nothing and stores
-nothing.
+still in the beat register when the link drops consumes nothing and stores
+nothing, even if it is parsed after the link has come back.
 
 4. Ordering Queues
 ==================

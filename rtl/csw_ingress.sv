@@ -208,7 +208,7 @@ module csw_ingress
   // Ready is registered from the next state, so the link layer sees a flop
   // gated only by reset and link-up. On port 0 a beat is a whole cell and
   // moves from the beat register into the cell buffer when it is resolved
-  // (kept or skipped), in the cycle its TLP's header is checked; the beat
+  // (kept or skipped), in the cycle its TLP's header is checked. The beat
   // register waits while the buffer is full. On ports 1 to 4 a beat is
   // written into the cell buffer as it is transferred and resolved one cycle
   // later.
