@@ -7,7 +7,7 @@ csw_rr_arb.sv
 csw_fifo.sv
 csw_ram_sp.sv
 csw_store_bank.sv
-csw_store_alloc.sv
+csw_store_free.sv
 csw_store_discard.sv
 csw_store.sv
 csw_queue.sv

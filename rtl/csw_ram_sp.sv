@@ -27,13 +27,16 @@ module csw_ram_sp #(
       .wd_in   (i_wdata),
       .rd_out  (o_rdata)
     );
-  end else if (DEPTH == 256 && WIDTH <= 64) begin : g_m256x32
-    // Narrow words take one or two 32-bit macros, upper bits padded
+  end else if (DEPTH <= 256 && WIDTH <= 64) begin : g_m256x32
+    // Narrow words take one or two 32-bit macros, upper bits padded. A
+    // shallower RAM uses the low words of the macro.
     localparam int NUM_MACROS = (WIDTH + 31) / 32;
     logic [NUM_MACROS*32-1:0] wdata_pad;
     logic [NUM_MACROS*32-1:0] rdata_pad;
+    logic [7:0]               addr_pad;
 
     assign wdata_pad = (NUM_MACROS * 32)'(i_wdata);
+    assign addr_pad  = 8'(i_addr);
     assign o_rdata   = rdata_pad[WIDTH-1:0];
 
     for (genvar m = 0; m < NUM_MACROS; m++) begin : g_macro
@@ -41,7 +44,7 @@ module csw_ram_sp #(
         .clk     (i_clk),
         .ce_in   (i_ce),
         .we_in   (i_we),
-        .addr_in (i_addr),
+        .addr_in (addr_pad),
         .wd_in   (wdata_pad[m*32+:32]),
         .rd_out  (rdata_pad[m*32+:32])
       );

@@ -1,5 +1,5 @@
 // =============================================================================
-// csw_store.sv : shared cell store, allocation, bank scheduling and discard
+// csw_store.sv : shared cell store, paired bank slots, free lists, discard
 // =============================================================================
 
 module csw_store
@@ -46,86 +46,187 @@ module csw_store
   // ===========================================================================
   // Geometry
   // ===========================================================================
+  // Ports 1 and 2 share one writer slot and one reader slot of every bank,
+  // ports 3 and 4 another. Port 0 and the local writer, or the discard
+  // engine, have a slot each.
   localparam int ROWS    = CELLS / BANKS;
   localparam int ROW_W   = $clog2(ROWS);
   localparam int BANK_W  = $clog2(BANKS);
-  localparam int READERS = PORTS + 1;              // egress ports, then discard
-  localparam int REQS    = NW + READERS;
-  localparam int DISC    = PORTS;
+  localparam int PAIRS   = PORTS / 2;
+  localparam int SLOTS   = PAIRS + 2;
+  localparam int LAST    = SLOTS - 1;
 
-  // ===========================================================================
-  // Requests
-  // ===========================================================================
-  logic                           disc_rd_req;
-  rd_op_e                         disc_rd_op;
-  logic [CELL_W-1:0]              disc_rd_cell;
-  rd_op_e [READERS-1:0]           rd_op;
-
-  logic [REQS-1:0]                req;
-  logic [REQS-1:0][CELL_W-1:0]    req_cell;
-  logic [REQS-1:0][ROW_W-1:0]     req_row;
-  logic [BANKS-1:0][REQS-1:0]     bank_req;
-  logic [BANKS-1:0][REQS-1:0]     bank_gnt;
-  logic [REQS-1:0]                gnt;
-  logic [REQS-1:0]                req_access;
-  logic [REQS-1:0]                req_free;
-
-  assign req      = {disc_rd_req, i_rd_req, i_wr_req};
-  assign req_cell = {disc_rd_cell, i_rd_cell, i_wr_cell};
-  assign rd_op    = {disc_rd_op, i_rd_op};
-
-  // Writers always reach the macro and never free
-  always_comb begin
-    req_access = '1;
-    req_free   = '0;
-    for (int r = 0; r < READERS; r++) begin
-      req_access[NW+r] = (rd_op[r] != RD_FREE);
-      req_free[NW+r]   = (rd_op[r] != RD_READ);
+  // Port of member m of slot s, or -1
+  function automatic int slot_port(input int slot, input int member);
+    if (slot == 0) begin
+      return (member == 0) ? 0 : -1;
     end
+    if (slot == LAST) begin
+      return -1;
+    end
+    return (2 * slot - 1 + member < PORTS) ? 2 * slot - 1 + member : -1;
+  endfunction
+
+  function automatic int port_slot(input int port);
+    return (port == 0) ? 0 : 1 + (port - 1) / 2;
+  endfunction
+
+  function automatic int port_member(input int port);
+    return (port == 0) ? 0 : (port - 1) % 2;
+  endfunction
+
+  // ===========================================================================
+  // Slot requests
+  // ===========================================================================
+  logic                            disc_rd_req;
+  rd_op_e                          disc_rd_op;
+  logic [CELL_W-1:0]               disc_rd_cell;
+
+  logic [SLOTS-1:0]                wr_req;
+  logic [SLOTS-1:0]                wr_sel;
+  logic [SLOTS-1:0][CELL_W-1:0]    wr_cell;
+  logic [SLOTS-1:0][ROW_W-1:0]     wr_row;
+  logic [SLOTS-1:0][CELL_BITS-1:0] wr_data;
+  link_t [SLOTS-1:0]               wr_link;
+  logic [SLOTS-1:0]                wr_gnt;
+
+  logic [SLOTS-1:0]                rd_req;
+  logic [SLOTS-1:0]                rd_sel;
+  logic [SLOTS-1:0][CELL_W-1:0]    rd_cell;
+  logic [SLOTS-1:0][ROW_W-1:0]     rd_row;
+  rd_op_e [SLOTS-1:0]              rd_op;
+  logic [SLOTS-1:0]                rd_access;
+  logic [SLOTS-1:0]                rd_free;
+  logic [SLOTS-1:0]                rd_gnt;
+
+  // Pair members take turns, picked before the bank arbiters so the grant
+  // stays in the request cycle. The turn passes only when the slot is granted.
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+    localparam int M0   = slot_port(s, 0);
+    localparam int M1   = slot_port(s, 1);
+    localparam int WM0  = (s == LAST) ? NW - 1 : M0;
+
+    // Writer slot
+    if (M1 >= 0) begin : g_wr_pair
+      logic turn_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          turn_r <= 1'b0;
+        end else if (wr_gnt[s]) begin
+          turn_r <= !wr_sel[s];
+        end
+      end
+
+      assign wr_sel[s]  = i_wr_req[M1] && (!i_wr_req[M0] || turn_r);
+      assign wr_req[s]  = i_wr_req[M0] || i_wr_req[M1];
+      assign wr_cell[s] = wr_sel[s] ? i_wr_cell[M1] : i_wr_cell[M0];
+      assign wr_data[s] = wr_sel[s] ? i_wr_data[M1] : i_wr_data[M0];
+      assign wr_link[s] = wr_sel[s] ? i_wr_link[M1] : i_wr_link[M0];
+    end else begin : g_wr_one
+      assign wr_sel[s]  = 1'b0;
+      assign wr_req[s]  = i_wr_req[WM0];
+      assign wr_cell[s] = i_wr_cell[WM0];
+      assign wr_data[s] = i_wr_data[WM0];
+      assign wr_link[s] = i_wr_link[WM0];
+    end
+
+    // Reader slot
+    if (s == LAST) begin : g_rd_disc
+      assign rd_sel[s]  = 1'b0;
+      assign rd_req[s]  = disc_rd_req;
+      assign rd_cell[s] = disc_rd_cell;
+      assign rd_op[s]   = disc_rd_op;
+    end else if (M1 >= 0) begin : g_rd_pair
+      logic turn_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          turn_r <= 1'b0;
+        end else if (rd_gnt[s]) begin
+          turn_r <= !rd_sel[s];
+        end
+      end
+
+      assign rd_sel[s]  = i_rd_req[M1] && (!i_rd_req[M0] || turn_r);
+      assign rd_req[s]  = i_rd_req[M0] || i_rd_req[M1];
+      assign rd_cell[s] = rd_sel[s] ? i_rd_cell[M1] : i_rd_cell[M0];
+      assign rd_op[s]   = rd_sel[s] ? i_rd_op[M1] : i_rd_op[M0];
+    end else begin : g_rd_one
+      assign rd_sel[s]  = 1'b0;
+      assign rd_req[s]  = i_rd_req[M0];
+      assign rd_cell[s] = i_rd_cell[M0];
+      assign rd_op[s]   = i_rd_op[M0];
+    end
+
+    assign wr_row[s]    = wr_cell[s][BANK_W+:ROW_W];
+    assign rd_row[s]    = rd_cell[s][BANK_W+:ROW_W];
+    assign rd_access[s] = (rd_op[s] != RD_FREE);
+    assign rd_free[s]   = (rd_op[s] != RD_READ);
   end
 
+  // Member grants
   always_comb begin
-    for (int i = 0; i < REQS; i++) begin
-      req_row[i] = req_cell[i][BANK_W+:ROW_W];
-      for (int b = 0; b < BANKS; b++) begin
-        bank_req[b][i] = req[i] && (req_cell[i][BANK_W-1:0] == BANK_W'(b));
+    for (int w = 0; w < NW; w++) begin
+      if (w == NW - 1) begin
+        o_wr_gnt[w] = wr_gnt[LAST];
+      end else begin
+        o_wr_gnt[w] = wr_gnt[port_slot(w)] && (wr_sel[port_slot(w)] == 1'(port_member(w)));
       end
     end
-  end
-
-  always_comb begin
-    gnt = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      gnt = gnt | bank_gnt[b];
+    for (int r = 0; r < PORTS; r++) begin
+      o_rd_gnt[r] = rd_gnt[port_slot(r)] && (rd_sel[port_slot(r)] == 1'(port_member(r)));
     end
   end
-
-  assign o_wr_gnt = gnt[NW-1:0];
-  assign o_rd_gnt = gnt[NW+:PORTS];
 
   // ===========================================================================
   // Banks
   // ===========================================================================
+  logic [BANKS-1:0][SLOTS-1:0]     bank_wr_req;
+  logic [BANKS-1:0][SLOTS-1:0]     bank_wr_gnt;
+  logic [BANKS-1:0][SLOTS-1:0]     bank_rd_req;
+  logic [BANKS-1:0][SLOTS-1:0]     bank_rd_gnt;
   logic [BANKS-1:0][CELL_BITS-1:0] bank_data;
   link_t [BANKS-1:0]               bank_link;
   logic [BANKS-1:0]                bank_free_valid;
   logic [BANKS-1:0][ROW_W-1:0]     bank_free_row;
 
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        bank_wr_req[b][s] = wr_req[s] && (wr_cell[s][BANK_W-1:0] == BANK_W'(b));
+        bank_rd_req[b][s] = rd_req[s] && (rd_cell[s][BANK_W-1:0] == BANK_W'(b));
+      end
+    end
+  end
+
+  always_comb begin
+    wr_gnt = '0;
+    rd_gnt = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      wr_gnt = wr_gnt | bank_wr_gnt[b];
+      rd_gnt = rd_gnt | bank_rd_gnt[b];
+    end
+  end
+
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     csw_store_bank #(
-      .REQS    (REQS),
-      .WRITERS (NW),
-      .ROWS    (ROWS)
+      .WSLOTS (SLOTS),
+      .RSLOTS (SLOTS),
+      .ROWS   (ROWS)
     ) u_bank (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_req        (bank_req[b]),
-      .i_row        (req_row),
-      .i_access     (req_access),
-      .i_free       (req_free),
-      .i_wr_data    (i_wr_data),
-      .i_wr_link    (i_wr_link),
-      .o_gnt        (bank_gnt[b]),
+      .i_wr_req     (bank_wr_req[b]),
+      .i_wr_row     (wr_row),
+      .i_wr_data    (wr_data),
+      .i_wr_link    (wr_link),
+      .o_wr_gnt     (bank_wr_gnt[b]),
+      .i_rd_req     (bank_rd_req[b]),
+      .i_rd_row     (rd_row),
+      .i_rd_access  (rd_access),
+      .i_rd_free    (rd_free),
+      .o_rd_gnt     (bank_rd_gnt[b]),
       .o_rd_data    (bank_data[b]),
       .o_rd_link    (bank_link[b]),
       .o_free_valid (bank_free_valid[b]),
@@ -136,40 +237,49 @@ module csw_store
   // ===========================================================================
   // Read return
   // ===========================================================================
-  logic [READERS-1:0]              stage_valid_r;
-  logic [READERS-1:0][BANK_W-1:0]  stage_bank_r;
-  logic [READERS-1:0]              ret_valid_r;
-  link_t [READERS-1:0]             ret_link_r;
-  logic [PORTS-1:0][CELL_BITS-1:0] ret_data_r;
+  // One registered copy per reader slot, shared by the pair members
+  logic [SLOTS-1:0]                  stage_valid_r;
+  logic [SLOTS-1:0]                  stage_sel_r;
+  logic [SLOTS-1:0][BANK_W-1:0]      stage_bank_r;
+  logic [SLOTS-1:0]                  ret_valid_r;
+  logic [SLOTS-1:0]                  ret_sel_r;
+  link_t [SLOTS-1:0]                 ret_link_r;
+  logic [LAST-1:0][CELL_BITS-1:0]    ret_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_valid_r <= '0;
       ret_valid_r   <= '0;
     end else begin
-      stage_valid_r <= gnt[NW+:READERS] & req_access[NW+:READERS];
+      stage_valid_r <= rd_gnt & rd_access;
       ret_valid_r   <= stage_valid_r;
     end
   end
 
   // Macro output is registered once, giving RD_LAT cycles from grant
   always_ff @(posedge i_clk) begin
-    for (int r = 0; r < READERS; r++) begin
-      stage_bank_r[r] <= req_cell[NW+r][BANK_W-1:0];
-      if (stage_valid_r[r]) begin
-        ret_link_r[r] <= bank_link[stage_bank_r[r]];
+    for (int s = 0; s < SLOTS; s++) begin
+      stage_sel_r[s]  <= rd_sel[s];
+      stage_bank_r[s] <= rd_cell[s][BANK_W-1:0];
+      if (stage_valid_r[s]) begin
+        ret_sel_r[s]  <= stage_sel_r[s];
+        ret_link_r[s] <= bank_link[stage_bank_r[s]];
       end
     end
-    for (int r = 0; r < PORTS; r++) begin
-      if (stage_valid_r[r]) begin
-        ret_data_r[r] <= bank_data[stage_bank_r[r]];
+    for (int s = 0; s < LAST; s++) begin
+      if (stage_valid_r[s]) begin
+        ret_data_r[s] <= bank_data[stage_bank_r[s]];
       end
     end
   end
 
-  assign o_rd_valid = ret_valid_r[PORTS-1:0];
-  assign o_rd_link  = ret_link_r[PORTS-1:0];
-  assign o_rd_data  = ret_data_r;
+  always_comb begin
+    for (int r = 0; r < PORTS; r++) begin
+      o_rd_valid[r] = ret_valid_r[port_slot(r)] && (ret_sel_r[port_slot(r)] == 1'(port_member(r)));
+      o_rd_data[r]  = ret_data_r[port_slot(r)];
+      o_rd_link[r]  = ret_link_r[port_slot(r)];
+    end
+  end
 
   // ===========================================================================
   // Chain discard
@@ -187,19 +297,19 @@ module csw_store
     .o_rd_req     (disc_rd_req),
     .o_rd_op      (disc_rd_op),
     .o_rd_cell    (disc_rd_cell),
-    .i_rd_gnt     (gnt[NW+DISC]),
-    .i_rd_valid   (ret_valid_r[DISC]),
-    .i_rd_link    (ret_link_r[DISC])
+    .i_rd_gnt     (rd_gnt[LAST]),
+    .i_rd_valid   (ret_valid_r[LAST]),
+    .i_rd_link    (ret_link_r[LAST])
   );
 
   // ===========================================================================
-  // Allocation and free map
+  // Free lists and preallocation
   // ===========================================================================
-  csw_store_alloc #(
+  csw_store_free #(
     .WRITERS (NW),
     .CELLS   (CELLS),
     .BANKS   (BANKS)
-  ) u_alloc (
+  ) u_free (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .o_pre_cell   (o_pre_cell),
@@ -223,19 +333,28 @@ module csw_store
   logic [CELLS-1:0]              written_sh;
   logic [CELLS-1:0]              freed_now;
   logic [RD_LAT-1:0][CELLS-1:0]  freed_recent_sh;
-  logic [REQS-1:0]               id_range_bad;
-  logic [READERS-1:0]            read_unwritten;
-  logic [READERS-1:0]            free_unowned;
+  logic [SLOTS-1:0]              id_range_bad;
+  logic [SLOTS-1:0]              read_unwritten;
+  logic [SLOTS-1:0]              free_unowned;
   logic [NW-1:0]                 write_unowned;
   logic [NW-1:0]                 pop_owned;
   logic [NW-1:0]                 reuse_in_flight;
   logic [BANKS-1:0]              bank_free_bad;
+  logic [SLOTS-1:0][BANKS-1:0]   slot_bank_gnt;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int b = 0; b < BANKS; b++) begin
+        slot_bank_gnt[s][b] = bank_wr_gnt[b][s];
+      end
+    end
+  end
 
   always_comb begin
     freed_now = '0;
-    for (int r = 0; r < READERS; r++) begin
-      if (gnt[NW+r] && req_free[NW+r]) begin
-        freed_now[req_cell[NW+r][ID_W-1:0]] = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (rd_gnt[s] && rd_free[s]) begin
+        freed_now[rd_cell[s][ID_W-1:0]] = 1'b1;
       end
     end
   end
@@ -261,12 +380,11 @@ module csw_store
   end
 
   always_comb begin
-    for (int i = 0; i < REQS; i++) begin
-      id_range_bad[i] = req[i] && (32'(req_cell[i]) >= CELLS);
-    end
-    for (int r = 0; r < READERS; r++) begin
-      read_unwritten[r] = gnt[NW+r] && req_access[NW+r] && !written_sh[req_cell[NW+r][ID_W-1:0]];
-      free_unowned[r]   = gnt[NW+r] && req_free[NW+r] && !owned_sh[req_cell[NW+r][ID_W-1:0]];
+    for (int s = 0; s < SLOTS; s++) begin
+      id_range_bad[s]   = (wr_req[s] && 32'(wr_cell[s]) >= CELLS)
+                       || (rd_req[s] && 32'(rd_cell[s]) >= CELLS);
+      read_unwritten[s] = rd_gnt[s] && rd_access[s] && !written_sh[rd_cell[s][ID_W-1:0]];
+      free_unowned[s]   = rd_gnt[s] && rd_free[s] && !owned_sh[rd_cell[s][ID_W-1:0]];
     end
     for (int w = 0; w < NW; w++) begin
       write_unowned[w] = o_wr_gnt[w] && !i_wr_pop[w] && !owned_sh[i_wr_cell[w][ID_W-1:0]];
@@ -278,11 +396,11 @@ module csw_store
       end
     end
     for (int b = 0; b < BANKS; b++) begin
-      bank_free_bad[b] = bank_free_valid[b] != |(bank_gnt[b] & req_free);
+      bank_free_bad[b] = bank_free_valid[b] != |(bank_rd_gnt[b] & rd_free);
     end
   end
 
-  // Ownership and conservation, one expression each
+  // Ownership, one expression each
   a_id_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     id_range_bad == '0);
   a_read_after_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -293,10 +411,10 @@ module csw_store
     pop_owned == '0);
   a_free_owned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     free_unowned == '0);
-  a_conserve : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_conserve_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'($countones(owned_sh)) + 32'(o_free_count) == CELLS);
   a_grant_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (gnt & ~req) == '0);
+    (o_wr_gnt & ~i_wr_req) == '0 && (o_rd_gnt & ~i_rd_req) == '0);
   a_bank_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bank_free_bad == '0);
 
@@ -304,6 +422,11 @@ module csw_store
   // been registered, so the allocation pipeline must stay longer than RD_LAT.
   a_reuse_after_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     reuse_in_flight == '0);
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
+    a_slot_write_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0(slot_bank_gnt[s]));
+  end
 
   for (genvar w = 0; w < NW; w++) begin : g_writer_check
     a_pop_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)

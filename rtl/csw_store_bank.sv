@@ -1,32 +1,41 @@
 // =============================================================================
-// csw_store_bank.sv : one store bank, arbiter and cell/link RAMs
+// csw_store_bank.sv : one store bank, slot arbiter and cell/link RAMs
 // =============================================================================
 
 module csw_store_bank
   import csw_pkg::*;
 #(
-  parameter int  REQS    = 12,
-  parameter int  WRITERS = 6,
-  parameter int  ROWS    = 256,
-  localparam int ROW_W   = $clog2(ROWS)
+  parameter int  WSLOTS = 4,
+  parameter int  RSLOTS = 4,
+  parameter int  ROWS   = 256,
+  localparam int ROW_W  = $clog2(ROWS)
 ) (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
+  input  logic                             i_clk,
+  input  logic                             i_rst_n,
 
-  input  logic [REQS-1:0]                   i_req,
-  input  logic [REQS-1:0][ROW_W-1:0]        i_row,
-  input  logic [REQS-1:0]                   i_access,
-  input  logic [REQS-1:0]                   i_free,
-  input  logic [WRITERS-1:0][CELL_BITS-1:0] i_wr_data,
-  input  link_t [WRITERS-1:0]               i_wr_link,
-  output logic [REQS-1:0]                   o_gnt,
+  // Writer slots
+  input  logic [WSLOTS-1:0]                i_wr_req,
+  input  logic [WSLOTS-1:0][ROW_W-1:0]     i_wr_row,
+  input  logic [WSLOTS-1:0][CELL_BITS-1:0] i_wr_data,
+  input  link_t [WSLOTS-1:0]               i_wr_link,
+  output logic [WSLOTS-1:0]                o_wr_gnt,
 
-  output logic [CELL_BITS-1:0]              o_rd_data,
-  output link_t                             o_rd_link,
+  // Reader slots
+  input  logic [RSLOTS-1:0]                i_rd_req,
+  input  logic [RSLOTS-1:0][ROW_W-1:0]     i_rd_row,
+  input  logic [RSLOTS-1:0]                i_rd_access,
+  input  logic [RSLOTS-1:0]                i_rd_free,
+  output logic [RSLOTS-1:0]                o_rd_gnt,
 
-  output logic                              o_free_valid,
-  output logic [ROW_W-1:0]                  o_free_row
+  output logic [CELL_BITS-1:0]             o_rd_data,
+  output link_t                            o_rd_link,
+
+  output logic                             o_free_valid,
+  output logic [ROW_W-1:0]                 o_free_row
 );
+
+  localparam int WSEL_W = (WSLOTS > 1) ? $clog2(WSLOTS) : 1;
+  localparam int RSEL_W = (RSLOTS > 1) ? $clog2(RSLOTS) : 1;
 
   // ===========================================================================
   // Arbitration
@@ -34,82 +43,83 @@ module csw_store_bank
   // Writers go first, because an ingress holds only a few cells ahead of its
   // store write while every reader has a prefetch buffer. After a writer wins
   // over a waiting reader the readers take the next cycle, to bound their wait.
-  localparam int READERS = REQS - WRITERS;
+  logic [WSLOTS-1:0] writer_gnt;
+  logic [RSLOTS-1:0] reader_gnt;
+  logic              writer_any;
+  logic              reader_any;
+  logic              reader_owed_r;
+  logic              reader_turn;
 
-  logic [WRITERS-1:0] writer_req;
-  logic [READERS-1:0] reader_req;
-  logic [WRITERS-1:0] writer_gnt;
-  logic [READERS-1:0] reader_gnt;
-  logic               reader_owed_r;
-  logic               reader_turn;
-
-  assign writer_req  = i_req[WRITERS-1:0];
-  assign reader_req  = i_req[REQS-1:WRITERS];
-  assign reader_turn = (|reader_req) && (reader_owed_r || !(|writer_req));
+  assign writer_any  = |i_wr_req;
+  assign reader_any  = |i_rd_req;
+  assign reader_turn = reader_any && (reader_owed_r || !writer_any);
 
   csw_rr_arb #(
-    .N (WRITERS)
+    .N (WSLOTS)
   ) u_writer_arb (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .i_req     (writer_req),
+    .i_req     (i_wr_req),
     .i_advance (!reader_turn),
     .o_gnt     (writer_gnt)
   );
 
   csw_rr_arb #(
-    .N (READERS)
+    .N (RSLOTS)
   ) u_reader_arb (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .i_req     (reader_req),
+    .i_req     (i_rd_req),
     .i_advance (reader_turn),
     .o_gnt     (reader_gnt)
   );
 
-  // Class select
-  assign o_gnt = reader_turn ? {reader_gnt, WRITERS'(0)} : {READERS'(0), writer_gnt};
+  assign o_wr_gnt = reader_turn ? '0 : writer_gnt;
+  assign o_rd_gnt = reader_turn ? reader_gnt : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reader_owed_r <= 1'b0;
     end else begin
-      reader_owed_r <= (|reader_req) && !reader_turn;
+      reader_owed_r <= reader_any && !reader_turn;
     end
   end
 
   // ===========================================================================
   // Access mux
   // ===========================================================================
+  // Grants are encoded so the data path is a plain mux tree
+  logic [WSEL_W-1:0]    writer_sel;
+  logic [RSEL_W-1:0]    reader_sel;
   logic                 ram_ce;
   logic                 ram_we;
   logic [ROW_W-1:0]     ram_addr;
   logic [CELL_BITS-1:0] ram_wdata;
   link_t                ram_wlink;
 
-  // A free-only grant holds the bank for its cycle without a macro access
-  assign ram_ce = |(o_gnt & i_access);
-  assign ram_we = |o_gnt[WRITERS-1:0];
-
-  // One-hot AND-OR keeps the grant to macro pin path shallow
   always_comb begin
-    ram_addr  = '0;
-    ram_wdata = '0;
-    ram_wlink = '0;
-    for (int i = 0; i < REQS; i++) begin
-      ram_addr = ram_addr | ({ROW_W{o_gnt[i]}} & i_row[i]);
+    writer_sel = '0;
+    reader_sel = '0;
+    for (int s = 0; s < WSLOTS; s++) begin
+      writer_sel = writer_sel | ({WSEL_W{writer_gnt[s]}} & WSEL_W'(s));
     end
-    for (int w = 0; w < WRITERS; w++) begin
-      ram_wdata = ram_wdata | ({CELL_BITS{o_gnt[w]}} & i_wr_data[w]);
-      ram_wlink = ram_wlink | ({LINK_BITS{o_gnt[w]}} & i_wr_link[w]);
+    for (int s = 0; s < RSLOTS; s++) begin
+      reader_sel = reader_sel | ({RSEL_W{reader_gnt[s]}} & RSEL_W'(s));
     end
   end
+
+  // A free-only grant holds the bank for its cycle without a macro access
+  assign ram_we    = writer_any && !reader_turn;
+  assign ram_ce    = ram_we || (reader_turn && i_rd_access[reader_sel]);
+  assign ram_addr  = reader_turn ? i_rd_row[reader_sel] : i_wr_row[writer_sel];
+  assign ram_wdata = i_wr_data[writer_sel];
+  assign ram_wlink = i_wr_link[writer_sel];
 
   // ===========================================================================
   // Bank-local free
   // ===========================================================================
-  assign o_free_valid = |(o_gnt & i_free);
-  assign o_free_row   = ram_addr;
+  assign o_free_valid = reader_turn && i_rd_free[reader_sel];
+  assign o_free_row   = i_rd_row[reader_sel];
 
   // ===========================================================================
   // Cell and link RAMs
@@ -143,17 +153,15 @@ module csw_store_bank
   // ===========================================================================
 `ifndef SYNTHESIS
   a_one_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_gnt));
+    $onehot0({o_wr_gnt, o_rd_gnt}));
   a_no_idle_bank : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    |i_req |-> ram_ce || o_free_valid);
-  a_writer_access : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_req[WRITERS-1:0] & ~i_access[WRITERS-1:0]) == '0);
-  a_writer_no_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_req[WRITERS-1:0] & i_free[WRITERS-1:0]) == '0);
+    writer_any || reader_any |-> ram_ce || o_free_valid);
   a_reader_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    reader_owed_r && (|reader_req) |-> (|o_gnt[REQS-1:WRITERS]));
+    reader_owed_r && reader_any |-> |o_rd_gnt);
   a_writer_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (|writer_req) && !reader_owed_r |-> (|o_gnt[WRITERS-1:0]));
+    writer_any && !reader_owed_r |-> |o_wr_gnt);
+  a_free_no_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_free_valid |-> !ram_we);
 `endif
 
 endmodule

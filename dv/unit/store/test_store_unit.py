@@ -16,7 +16,7 @@ SOURCES = [
     "csw_rr_arb.sv",
     "csw_ram_sp.sv",
     "csw_store_bank.sv",
-    "csw_store_alloc.sv",
+    "csw_store_free.sv",
     "csw_store_discard.sv",
     "csw_store.sv",
 ]

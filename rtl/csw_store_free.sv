@@ -1,0 +1,507 @@
+// =============================================================================
+// csw_store_free.sv : per-bank free lists and writer preallocation
+// =============================================================================
+
+module csw_store_free
+  import csw_pkg::*;
+#(
+  parameter int  WRITERS = 6,
+  parameter int  CELLS   = 1024,
+  parameter int  BANKS   = 4,
+  localparam int COUNT_W = CELL_W + 1,
+  localparam int ROW_W   = $clog2(CELLS / BANKS)
+) (
+  input  logic                                         i_clk,
+  input  logic                                         i_rst_n,
+
+  output logic [WRITERS-1:0][PREALLOC-1:0][CELL_W-1:0] o_pre_cell,
+  output logic [WRITERS-1:0]                           o_pre_valid,
+  input  logic [WRITERS-1:0]                           i_pop_req,
+  input  logic [WRITERS-1:0]                           i_pop,
+
+  input  logic [BANKS-1:0]                             i_free_valid,
+  input  logic [BANKS-1:0][ROW_W-1:0]                  i_free_row,
+
+  output logic [COUNT_W-1:0]                           o_free_count
+);
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+  localparam int ROWS       = CELLS / BANKS;
+  localparam int BANK_W     = $clog2(BANKS);
+  localparam int LANES      = 4;                   // rows per list word
+  localparam int IN_ROWS    = LANES - 1;
+  localparam int WORD_W     = LANES * ROW_W;
+  localparam int LIST_WORDS = (ROWS / LANES > 2) ? ROWS / LANES : 2;
+  localparam int LIST_W     = $clog2(LIST_WORDS);
+  localparam int FILL_W     = $clog2(PREALLOC + 1);
+  localparam int HELD       = WRITERS * PREALLOC;
+
+  // Writers start with cells 0 to HELD-1 when the store is large enough, so
+  // o_pre_valid is high in the first cycle after reset.
+  localparam bit PRELOAD    = (2 * HELD <= CELLS);
+
+  // Rows of a bank taken by the preload, where its counter starts
+  function automatic int fresh_start(input int bank);
+    return PRELOAD ? (HELD - bank + BANKS - 1) / BANKS : 0;
+  endfunction
+
+  // ===========================================================================
+  // Free lists
+  // ===========================================================================
+  // Freed rows are registered, then gathered three at a time in the in stage.
+  // A fourth row completes a word, which goes to the out stage when that is
+  // empty and to the list RAM otherwise. The out stage is refilled from the
+  // RAM, or from the in stage when the RAM is empty. Until its counter wraps
+  // a bank also hands out fresh rows, so the RAM is never initialised.
+  logic [BANKS-1:0]                       head_valid;
+  logic [BANKS-1:0][ROW_W-1:0]            head_row;
+  logic [BANKS-1:0]                       take;
+
+  logic [BANKS-1:0]                       fr_valid_r;
+  logic [BANKS-1:0][ROW_W-1:0]            fr_row_r;
+  logic [BANKS-1:0][IN_ROWS-1:0][ROW_W-1:0] in_row_r;
+  logic [BANKS-1:0][1:0]                  in_count_r;
+  logic [BANKS-1:0][LANES-1:0][ROW_W-1:0] out_row_r;
+  logic [BANKS-1:0][LANES-1:0]            out_mask_r;
+  logic [BANKS-1:0][LIST_W:0]             words_r;
+  logic [BANKS-1:0]                       rd_pending_r;
+  logic [BANKS-1:0][ROW_W:0]              fresh_r;
+
+  logic [BANKS-1:0]                       complete;
+  logic [BANKS-1:0]                       move;
+  logic [BANKS-1:0]                       ram_write;
+  logic [BANKS-1:0]                       ram_read;
+  logic [BANKS-1:0][WORD_W-1:0]           ram_rdata;
+  logic [BANKS-1:0][LANES-1:0]            out_first;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_list
+    logic              out_empty;
+    logic              fresh_left;
+    logic [LIST_W-1:0] ram_addr;
+    logic [WORD_W-1:0] in_word;
+    logic [LANES-1:0]  in_mask;
+
+    assign out_empty  = (out_mask_r[b] == '0);
+    assign fresh_left = !fresh_r[b][ROW_W];
+
+    // Lowest out row first, then the counter
+    assign out_first[b]  = out_mask_r[b] & ~(out_mask_r[b] - 1'b1);
+    assign head_valid[b] = !out_empty || fresh_left;
+    always_comb begin
+      head_row[b] = fresh_r[b][ROW_W-1:0];
+      for (int k = 0; k < LANES; k++) begin
+        if (out_first[b][k]) begin
+          head_row[b] = out_row_r[b][k];
+        end
+      end
+    end
+
+    // RAM traffic depends on registered state only. A read is issued into
+    // an empty out stage, so the word it returns always has room.
+    assign complete[b]  = fr_valid_r[b] && (in_count_r[b] == 2'(IN_ROWS));
+    assign move[b]      = out_empty && !rd_pending_r[b]
+                       && (complete[b] || (words_r[b] == '0 && (fr_valid_r[b] || in_count_r[b] != '0)));
+    assign ram_write[b] = complete[b] && !move[b];
+    assign ram_read[b]  = out_empty && !rd_pending_r[b] && !move[b] && (words_r[b] != '0);
+    assign ram_addr     = ram_write[b] ? words_r[b][LIST_W-1:0] : LIST_W'(words_r[b] - 1'b1);
+
+    assign in_word = {fr_row_r[b], in_row_r[b]};
+    always_comb begin
+      in_mask = {fr_valid_r[b], {IN_ROWS{1'b0}}};
+      for (int k = 0; k < IN_ROWS; k++) begin
+        in_mask[k] = (in_count_r[b] > 2'(k));
+      end
+    end
+
+    csw_ram_sp #(
+      .DEPTH (LIST_WORDS),
+      .WIDTH (WORD_W)
+    ) u_list_ram (
+      .i_clk   (i_clk),
+      .i_ce    (ram_write[b] || ram_read[b]),
+      .i_we    (ram_write[b]),
+      .i_addr  (ram_addr),
+      .i_wdata (in_word),
+      .o_rdata (ram_rdata[b])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        fr_valid_r[b]   <= 1'b0;
+        in_count_r[b]   <= '0;
+        out_mask_r[b]   <= '0;
+        words_r[b]      <= '0;
+        rd_pending_r[b] <= 1'b0;
+        fresh_r[b]      <= (ROW_W + 1)'(fresh_start(b));
+      end else begin
+        fr_valid_r[b]   <= i_free_valid[b];
+        rd_pending_r[b] <= ram_read[b];
+
+        if (move[b] || complete[b]) begin
+          in_count_r[b] <= '0;
+        end else if (fr_valid_r[b]) begin
+          in_count_r[b] <= in_count_r[b] + 1'b1;
+        end
+
+        if (rd_pending_r[b]) begin
+          out_mask_r[b] <= '1;
+        end else if (move[b]) begin
+          out_mask_r[b] <= in_mask;
+        end else if (take[b]) begin
+          out_mask_r[b] <= out_mask_r[b] & ~out_first[b];
+        end
+
+        if (ram_write[b]) begin
+          words_r[b] <= words_r[b] + 1'b1;
+        end else if (ram_read[b]) begin
+          words_r[b] <= words_r[b] - 1'b1;
+        end
+
+        if (take[b] && out_empty) begin
+          fresh_r[b] <= fresh_r[b] + 1'b1;
+        end
+      end
+    end
+
+    // Row registers, qualified by their valid and count fields
+    always_ff @(posedge i_clk) begin
+      fr_row_r[b] <= i_free_row[b];
+      for (int k = 0; k < IN_ROWS; k++) begin
+        if (fr_valid_r[b] && in_count_r[b] == 2'(k)) begin
+          in_row_r[b][k] <= fr_row_r[b];
+        end
+      end
+      if (rd_pending_r[b]) begin
+        out_row_r[b] <= ram_rdata[b];
+      end else if (move[b]) begin
+        out_row_r[b] <= in_word;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Writer preallocation
+  // ===========================================================================
+  logic [WRITERS-1:0][PREALLOC-1:0][CELL_W-1:0] slot_r;
+  logic [WRITERS-1:0][PREALLOC-1:0][CELL_W-1:0] slot_nxt;
+  logic [WRITERS-1:0][FILL_W-1:0]               fill_r;
+  logic [WRITERS-1:0][FILL_W-1:0]               fill_nxt;
+  logic [WRITERS-1:0][BANK_W-1:0]               pref_r;
+  logic [WRITERS-1:0][BANK_W-1:0]               pref_nxt;
+
+  logic [WRITERS-1:0]                           needy;
+  logic [WRITERS-1:0]                           asking;
+  logic [WRITERS-1:0]                           urgent;
+  logic [WRITERS-1:0]                           room;
+  logic [WRITERS-1:0]                           push;
+  logic [WRITERS-1:0][CELL_W-1:0]               push_cell;
+  logic [BANKS-1:0][WRITERS-1:0]                offer;
+  logic [BANKS-1:0][WRITERS-1:0]                offer_req;
+  logic [BANKS-1:0][WRITERS-1:0]                pick;
+
+  assign o_pre_cell = slot_r;
+
+  // Writer demand
+  always_comb begin
+    for (int w = 0; w < WRITERS; w++) begin
+      o_pre_valid[w] = (fill_r[w] == FILL_W'(PREALLOC));
+      needy[w]       = !o_pre_valid[w] || i_pop_req[w];
+      room[w]        = !o_pre_valid[w] || i_pop[w];
+      urgent[w]      = (fill_r[w] < FILL_W'(2)) || (fill_r[w] == FILL_W'(2) && i_pop_req[w]);
+    end
+  end
+
+  // A store too small to fill every writer serves the lowest needy writer
+  // alone, so at least one writer reaches a full set instead of all stalling.
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int w = 0; w < WRITERS; w++) begin
+      asking[w] = needy[w] && (PRELOAD || !seen);
+      seen      = seen || needy[w];
+    end
+  end
+
+  // Each writer asks only the bank it prefers. A bank serves writers that
+  // will be short first, then the lowest index. A served writer moves to the
+  // next bank, so a writer that lost keeps its place and waits boundedly.
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int w = 0; w < WRITERS; w++) begin
+        offer[b][w] = asking[w] && head_valid[b] && (pref_r[w] == BANK_W'(b));
+      end
+      offer_req[b] = (|(offer[b] & urgent)) ? (offer[b] & urgent) : offer[b];
+      pick[b]      = offer_req[b] & ~(offer_req[b] - 1'b1);
+    end
+  end
+
+  // A writer with a full set takes a cell only when its pop is granted
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      take[b] = |(pick[b] & room);
+    end
+    for (int w = 0; w < WRITERS; w++) begin
+      push[w]      = 1'b0;
+      push_cell[w] = CELL_W'({head_row[pref_r[w]], pref_r[w]});
+      for (int b = 0; b < BANKS; b++) begin
+        push[w] = push[w] | (pick[b][w] & room[w]);
+      end
+    end
+  end
+
+  // Shift out on pop, append on push
+  always_comb begin
+    for (int w = 0; w < WRITERS; w++) begin
+      slot_nxt[w] = slot_r[w];
+      fill_nxt[w] = fill_r[w];
+      if (i_pop[w]) begin
+        for (int k = 0; k < PREALLOC - 1; k++) begin
+          slot_nxt[w][k] = slot_r[w][k+1];
+        end
+        fill_nxt[w] = fill_r[w] - 1'b1;
+      end
+      if (push[w]) begin
+        for (int k = 0; k < PREALLOC; k++) begin
+          if (fill_nxt[w] == FILL_W'(k)) begin
+            slot_nxt[w][k] = push_cell[w];
+          end
+        end
+        fill_nxt[w] = fill_nxt[w] + 1'b1;
+      end
+    end
+  end
+
+  // Move to the next bank after each cell, or past a bank with nothing to give
+  always_comb begin
+    for (int w = 0; w < WRITERS; w++) begin
+      pref_nxt[w] = pref_r[w];
+      if (push[w] || (needy[w] && !head_valid[pref_r[w]])) begin
+        pref_nxt[w] = pref_r[w] + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Free count
+  // ===========================================================================
+  logic [COUNT_W-1:0] free_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_count_r <= COUNT_W'(CELLS);
+    end else begin
+      free_count_r <= free_count_r + COUNT_W'($countones(i_free_valid))
+                                   - COUNT_W'($countones(i_pop));
+    end
+  end
+
+  assign o_free_count = free_count_r;
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int w = 0; w < WRITERS; w++) begin
+        fill_r[w] <= PRELOAD ? FILL_W'(PREALLOC) : '0;
+        pref_r[w] <= PRELOAD ? BANK_W'(w * PREALLOC + PREALLOC) : BANK_W'(w);
+        for (int k = 0; k < PREALLOC; k++) begin
+          slot_r[w][k] <= PRELOAD ? CELL_W'(w * PREALLOC + k) : '0;
+        end
+      end
+    end else begin
+      fill_r <= fill_nxt;
+      pref_r <= pref_nxt;
+      slot_r <= slot_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  localparam int ID_W         = $clog2(CELLS);
+  localparam int REFILL_BOUND = 64;
+
+  // Shadow of every cell's state, and a copy of each list RAM
+  logic [CELLS-1:0]                        free_sh;
+  logic [CELLS-1:0]                        held_sh;
+  logic [CELLS-1:0]                        owned_sh;
+  logic [WORD_W-1:0]                       list_sh [BANKS][LIST_WORDS];
+
+  logic [CELLS-1:0][1:0]                   free_seen;
+  logic [CELLS-1:0][1:0]                   held_seen;
+  logic [CELLS-1:0]                        conserve_bad;
+  logic [CELLS-1:0]                        shadow_bad;
+  logic [WRITERS-1:0]                      push_not_free;
+  logic [WRITERS-1:0]                      pop_not_held;
+  logic [BANKS-1:0]                        free_not_owned;
+  logic [COUNT_W-1:0]                      list_rows;
+  logic [WRITERS-1:0]                      refill_late;
+  int                                      short_cycles [WRITERS];
+
+  function automatic logic [ID_W-1:0] cell_id(input logic [BANK_W-1:0] bank,
+                                             input logic [ROW_W-1:0]  row);
+    return ID_W'({row, bank});
+  endfunction
+
+  function automatic logic [1:0] bump(input logic [1:0] count);
+    return (count == 2'd3) ? count : count + 1'b1;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_sh  <= '1;
+      held_sh  <= '0;
+      owned_sh <= '0;
+      if (PRELOAD) begin
+        for (int c = 0; c < HELD; c++) begin
+          free_sh[c] <= 1'b0;
+          held_sh[c] <= 1'b1;
+        end
+      end
+    end else begin
+      for (int w = 0; w < WRITERS; w++) begin
+        if (i_pop[w]) begin
+          held_sh[slot_r[w][0][ID_W-1:0]]  <= 1'b0;
+          owned_sh[slot_r[w][0][ID_W-1:0]] <= 1'b1;
+        end
+        if (push[w]) begin
+          free_sh[push_cell[w][ID_W-1:0]] <= 1'b0;
+          held_sh[push_cell[w][ID_W-1:0]] <= 1'b1;
+        end
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        if (i_free_valid[b]) begin
+          owned_sh[cell_id(BANK_W'(b), i_free_row[b])] <= 1'b0;
+          free_sh[cell_id(BANK_W'(b), i_free_row[b])]  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (ram_write[b]) begin
+        list_sh[b][words_r[b][LIST_W-1:0]] <= {fr_row_r[b], in_row_r[b]};
+      end
+    end
+  end
+
+  // Where each free row and each held cell sits now
+  always_comb begin
+    free_seen = '0;
+    held_seen = '0;
+    list_rows = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int r = 0; r < ROWS; r++) begin
+        if (32'(fresh_r[b]) <= r) begin
+          free_seen[cell_id(BANK_W'(b), ROW_W'(r))] = bump(free_seen[cell_id(BANK_W'(b), ROW_W'(r))]);
+          list_rows = list_rows + 1'b1;
+        end
+      end
+      if (fr_valid_r[b]) begin
+        free_seen[cell_id(BANK_W'(b), fr_row_r[b])] = bump(free_seen[cell_id(BANK_W'(b), fr_row_r[b])]);
+        list_rows = list_rows + 1'b1;
+      end
+      for (int k = 0; k < IN_ROWS; k++) begin
+        if (in_count_r[b] > 2'(k)) begin
+          free_seen[cell_id(BANK_W'(b), in_row_r[b][k])] = bump(free_seen[cell_id(BANK_W'(b), in_row_r[b][k])]);
+          list_rows = list_rows + 1'b1;
+        end
+      end
+      for (int k = 0; k < LANES; k++) begin
+        if (out_mask_r[b][k]) begin
+          free_seen[cell_id(BANK_W'(b), out_row_r[b][k])] = bump(free_seen[cell_id(BANK_W'(b), out_row_r[b][k])]);
+          list_rows = list_rows + 1'b1;
+        end
+      end
+      for (int a = 0; a < LIST_WORDS; a++) begin
+        if (a < 32'(words_r[b]) + 32'(rd_pending_r[b])) begin
+          for (int k = 0; k < LANES; k++) begin
+            free_seen[cell_id(BANK_W'(b), list_sh[b][a][k*ROW_W+:ROW_W])]
+              = bump(free_seen[cell_id(BANK_W'(b), list_sh[b][a][k*ROW_W+:ROW_W])]);
+            list_rows = list_rows + 1'b1;
+          end
+        end
+      end
+    end
+    for (int w = 0; w < WRITERS; w++) begin
+      for (int k = 0; k < PREALLOC; k++) begin
+        if (FILL_W'(k) < fill_r[w]) begin
+          held_seen[slot_r[w][k][ID_W-1:0]] = bump(held_seen[slot_r[w][k][ID_W-1:0]]);
+        end
+      end
+    end
+    for (int c = 0; c < CELLS; c++) begin
+      conserve_bad[c] = (32'(free_seen[c]) + 32'(held_seen[c]) + 32'(owned_sh[c])) != 1;
+      shadow_bad[c]   = (free_seen[c] != 2'(free_sh[c])) || (held_seen[c] != 2'(held_sh[c]));
+    end
+    for (int w = 0; w < WRITERS; w++) begin
+      push_not_free[w] = push[w] && !free_sh[push_cell[w][ID_W-1:0]];
+      pop_not_held[w]  = i_pop[w] && !held_sh[slot_r[w][0][ID_W-1:0]];
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      free_not_owned[b] = i_free_valid[b] && !owned_sh[cell_id(BANK_W'(b), i_free_row[b])];
+    end
+  end
+
+  // Refill watchdog, only while the lists have rows to give
+  always_ff @(posedge i_clk) begin
+    for (int w = 0; w < WRITERS; w++) begin
+      if (!i_rst_n || o_pre_valid[w] || list_rows == '0 || !(PRELOAD || w == 0)) begin
+        short_cycles[w] <= 0;
+      end else begin
+        short_cycles[w] <= short_cycles[w] + 1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WRITERS; w++) begin
+      refill_late[w] = short_cycles[w] > REFILL_BOUND;
+    end
+  end
+
+  // Every cell is free, held or owned, in exactly one place
+  a_conserve : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    conserve_bad == '0);
+  a_shadow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    shadow_bad == '0);
+  a_push_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push_not_free == '0);
+  a_pop_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop_not_held == '0);
+  a_free_owned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_not_owned == '0);
+  a_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_count_r == COUNT_W'(CELLS - $countones(owned_sh)));
+  a_refill : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    refill_late == '0);
+
+  // With every writer's cells backed, a short writer always finds a row
+  if (PRELOAD) begin : g_backed
+    a_alloc_backed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      free_count_r >= COUNT_W'(HELD) && !(&o_pre_valid) |-> list_rows != '0);
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_check
+    a_load_empty : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_pending_r[b] |-> out_mask_r[b] == '0);
+    a_list_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(words_r[b]) <= LIST_WORDS && !(ram_write[b] && ram_read[b]));
+    a_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take[b] |-> head_valid[b]);
+  end
+
+  for (genvar w = 0; w < WRITERS; w++) begin : g_writer_check
+    a_pop_filled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop[w] |-> fill_r[w] != '0);
+    a_pop_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pop[w] |-> i_pop_req[w]);
+  end
+`endif
+
+endmodule
