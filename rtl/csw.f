@@ -6,6 +6,7 @@ csw_pkg.sv
 csw_rr_arb.sv
 csw_fifo.sv
 csw_ram_sp.sv
+csw_store_arb.sv
 csw_store_bank.sv
 csw_store_free.sv
 csw_store_discard.sv

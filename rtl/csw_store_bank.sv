@@ -43,39 +43,45 @@ module csw_store_bank
   // Writers go first, because an ingress holds only a few cells ahead of its
   // store write while every reader has a prefetch buffer. After a writer wins
   // over a waiting reader the readers take the next cycle, to bound their wait.
-  logic [WSLOTS-1:0] writer_gnt;
-  logic [RSLOTS-1:0] reader_gnt;
   logic              writer_any;
   logic              reader_any;
+  logic [WSEL_W-1:0] writer_sel;
+  logic [RSEL_W-1:0] reader_sel;
   logic              reader_owed_r;
   logic              reader_turn;
 
-  assign writer_any  = |i_wr_req;
-  assign reader_any  = |i_rd_req;
   assign reader_turn = reader_any && (reader_owed_r || !writer_any);
 
-  csw_rr_arb #(
+  csw_store_arb #(
     .N (WSLOTS)
   ) u_writer_arb (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
     .i_req     (i_wr_req),
     .i_advance (!reader_turn),
-    .o_gnt     (writer_gnt)
+    .o_valid   (writer_any),
+    .o_sel     (writer_sel)
   );
 
-  csw_rr_arb #(
+  csw_store_arb #(
     .N (RSLOTS)
   ) u_reader_arb (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
     .i_req     (i_rd_req),
     .i_advance (reader_turn),
-    .o_gnt     (reader_gnt)
+    .o_valid   (reader_any),
+    .o_sel     (reader_sel)
   );
 
-  assign o_wr_gnt = reader_turn ? '0 : writer_gnt;
-  assign o_rd_gnt = reader_turn ? reader_gnt : '0;
+  always_comb begin
+    for (int s = 0; s < WSLOTS; s++) begin
+      o_wr_gnt[s] = writer_any && !reader_turn && (writer_sel == WSEL_W'(s));
+    end
+    for (int s = 0; s < RSLOTS; s++) begin
+      o_rd_gnt[s] = reader_turn && (reader_sel == RSEL_W'(s));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -88,25 +94,11 @@ module csw_store_bank
   // ===========================================================================
   // Access mux
   // ===========================================================================
-  // Grants are encoded so the data path is a plain mux tree
-  logic [WSEL_W-1:0]    writer_sel;
-  logic [RSEL_W-1:0]    reader_sel;
   logic                 ram_ce;
   logic                 ram_we;
   logic [ROW_W-1:0]     ram_addr;
   logic [CELL_BITS-1:0] ram_wdata;
   link_t                ram_wlink;
-
-  always_comb begin
-    writer_sel = '0;
-    reader_sel = '0;
-    for (int s = 0; s < WSLOTS; s++) begin
-      writer_sel = writer_sel | ({WSEL_W{writer_gnt[s]}} & WSEL_W'(s));
-    end
-    for (int s = 0; s < RSLOTS; s++) begin
-      reader_sel = reader_sel | ({RSEL_W{reader_gnt[s]}} & RSEL_W'(s));
-    end
-  end
 
   // A free-only grant holds the bank for its cycle without a macro access
   assign ram_we    = writer_any && !reader_turn;

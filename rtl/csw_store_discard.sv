@@ -46,33 +46,33 @@ module csw_store_discard
   // ===========================================================================
   // Source selection
   // ===========================================================================
-  logic [SOURCES-1:0]    source_gnt;
+  localparam int SEL_W = $clog2(SOURCES);
+  logic                  source_any;
+  logic [SEL_W-1:0]      source_sel;
   logic                  accept;
   logic [CELL_W-1:0]     take_cell0;
   logic [CELL_W-1:0]     take_cell1;
   logic [CELL_CNT_W-1:0] take_cells;
 
-  csw_rr_arb #(
+  csw_store_arb #(
     .N (SOURCES)
   ) u_source_arb (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
     .i_req     (i_disc_valid),
     .i_advance (idle),
-    .o_gnt     (source_gnt)
+    .o_valid   (source_any),
+    .o_sel     (source_sel)
   );
 
-  assign o_disc_ready = idle ? source_gnt : '0;
-  assign accept       = idle && |i_disc_valid;
+  assign accept     = idle && source_any;
+  assign take_cell0 = i_disc_cell0[source_sel];
+  assign take_cell1 = i_disc_cell1[source_sel];
+  assign take_cells = i_disc_cells[source_sel];
 
   always_comb begin
-    take_cell0 = '0;
-    take_cell1 = '0;
-    take_cells = '0;
     for (int s = 0; s < SOURCES; s++) begin
-      take_cell0 = take_cell0 | ({CELL_W{source_gnt[s]}} & i_disc_cell0[s]);
-      take_cell1 = take_cell1 | ({CELL_W{source_gnt[s]}} & i_disc_cell1[s]);
-      take_cells = take_cells | ({CELL_CNT_W{source_gnt[s]}} & i_disc_cells[s]);
+      o_disc_ready[s] = accept && (source_sel == SEL_W'(s));
     end
   end
 

@@ -30,12 +30,10 @@ module csw_store_free
   // ===========================================================================
   localparam int ROWS       = CELLS / BANKS;
   localparam int BANK_W     = $clog2(BANKS);
-  localparam int LANES      = 4;                   // rows per list word
-  localparam int IN_ROWS    = LANES - 1;
+  localparam int LANES      = 2;                   // rows per list word
   localparam int WORD_W     = LANES * ROW_W;
   localparam int LIST_WORDS = (ROWS / LANES > 2) ? ROWS / LANES : 2;
   localparam int LIST_W     = $clog2(LIST_WORDS);
-  localparam int FILL_W     = $clog2(PREALLOC + 1);
   localparam int HELD       = WRITERS * PREALLOC;
 
   // Writers start with cells 0 to HELD-1 when the store is large enough, so
@@ -50,27 +48,25 @@ module csw_store_free
   // ===========================================================================
   // Free lists
   // ===========================================================================
-  // Freed rows are registered, then gathered three at a time in the in stage.
-  // A fourth row completes a word, which goes to the out stage when that is
-  // empty and to the list RAM otherwise. The out stage is refilled from the
-  // RAM, or from the in stage when the RAM is empty. Until its counter wraps
-  // a bank also hands out fresh rows, so the RAM is never initialised.
+  // A freed row is registered, then goes to an empty lane of the out stage,
+  // or to the in stage when the out stage is full. A second row completes a
+  // word for the list RAM. An empty out stage is refilled from the in stage,
+  // or from the RAM when nothing is staged. Until its counter wraps a bank
+  // also hands out fresh rows, so the RAM is never initialised.
   logic [BANKS-1:0]                       head_valid;
   logic [BANKS-1:0][ROW_W-1:0]            head_row;
   logic [BANKS-1:0]                       take;
 
   logic [BANKS-1:0]                       fr_valid_r;
   logic [BANKS-1:0][ROW_W-1:0]            fr_row_r;
-  logic [BANKS-1:0][IN_ROWS-1:0][ROW_W-1:0] in_row_r;
-  logic [BANKS-1:0][1:0]                  in_count_r;
+  logic [BANKS-1:0]                       in_valid_r;
+  logic [BANKS-1:0][ROW_W-1:0]            in_row_r;
   logic [BANKS-1:0][LANES-1:0][ROW_W-1:0] out_row_r;
   logic [BANKS-1:0][LANES-1:0]            out_mask_r;
   logic [BANKS-1:0][LIST_W:0]             words_r;
   logic [BANKS-1:0]                       rd_pending_r;
   logic [BANKS-1:0][ROW_W:0]              fresh_r;
 
-  logic [BANKS-1:0]                       complete;
-  logic [BANKS-1:0]                       move;
   logic [BANKS-1:0]                       ram_write;
   logic [BANKS-1:0]                       ram_read;
   logic [BANKS-1:0][WORD_W-1:0]           ram_rdata;
@@ -78,40 +74,42 @@ module csw_store_free
 
   for (genvar b = 0; b < BANKS; b++) begin : g_list
     logic              out_empty;
+    logic              out_full;
+    logic              to_in;
     logic              fresh_left;
     logic [LIST_W-1:0] ram_addr;
-    logic [WORD_W-1:0] in_word;
-    logic [LANES-1:0]  in_mask;
+    logic [LANES-1:0]  load_in;
+    logic [LANES-1:0]  load_free;
 
     assign out_empty  = (out_mask_r[b] == '0);
+    assign out_full   = (out_mask_r[b] == '1);
     assign fresh_left = !fresh_r[b][ROW_W];
 
-    // Lowest out row first, then the counter
-    assign out_first[b]  = out_mask_r[b] & ~(out_mask_r[b] - 1'b1);
+    // Lowest out lane first, then the counter
+    assign out_first[b]  = {out_mask_r[b][1] && !out_mask_r[b][0], out_mask_r[b][0]};
     assign head_valid[b] = !out_empty || fresh_left;
-    always_comb begin
-      head_row[b] = fresh_r[b][ROW_W-1:0];
-      for (int k = 0; k < LANES; k++) begin
-        if (out_first[b][k]) begin
-          head_row[b] = out_row_r[b][k];
-        end
-      end
-    end
+    assign head_row[b]   = out_mask_r[b][0] ? out_row_r[b][0]
+                         : out_mask_r[b][1] ? out_row_r[b][1] : fresh_r[b][ROW_W-1:0];
 
-    // RAM traffic depends on registered state only. A read is issued into
-    // an empty out stage, so the word it returns always has room.
-    assign complete[b]  = fr_valid_r[b] && (in_count_r[b] == 2'(IN_ROWS));
-    assign move[b]      = out_empty && !rd_pending_r[b]
-                       && (complete[b] || (words_r[b] == '0 && (fr_valid_r[b] || in_count_r[b] != '0)));
-    assign ram_write[b] = complete[b] && !move[b];
-    assign ram_read[b]  = out_empty && !rd_pending_r[b] && !move[b] && (words_r[b] != '0);
+    // Staging moves and RAM traffic depend on registered state only. A read
+    // is issued into an empty out stage, so the word it returns has room.
+    assign to_in        = rd_pending_r[b] || out_full;
+    assign ram_write[b] = to_in && fr_valid_r[b] && in_valid_r[b];
+    assign ram_read[b]  = out_empty && !rd_pending_r[b] && !fr_valid_r[b] && !in_valid_r[b]
+                       && (words_r[b] != '0);
     assign ram_addr     = ram_write[b] ? words_r[b][LIST_W-1:0] : LIST_W'(words_r[b] - 1'b1);
 
-    assign in_word = {fr_row_r[b], in_row_r[b]};
     always_comb begin
-      in_mask = {fr_valid_r[b], {IN_ROWS{1'b0}}};
-      for (int k = 0; k < IN_ROWS; k++) begin
-        in_mask[k] = (in_count_r[b] > 2'(k));
+      for (int k = 0; k < LANES; k++) begin
+        if (out_empty) begin
+          load_in[k]   = (k == 0) && in_valid_r[b];
+          load_free[k] = fr_valid_r[b] && ((k == 0) != in_valid_r[b]);
+        end else begin
+          load_in[k]   = !out_mask_r[b][k] && !fr_valid_r[b] && in_valid_r[b];
+          load_free[k] = !out_mask_r[b][k] && fr_valid_r[b];
+        end
+        load_in[k]   = load_in[k] && !rd_pending_r[b];
+        load_free[k] = load_free[k] && !rd_pending_r[b];
       end
     end
 
@@ -123,14 +121,14 @@ module csw_store_free
       .i_ce    (ram_write[b] || ram_read[b]),
       .i_we    (ram_write[b]),
       .i_addr  (ram_addr),
-      .i_wdata (in_word),
+      .i_wdata ({fr_row_r[b], in_row_r[b]}),
       .o_rdata (ram_rdata[b])
     );
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         fr_valid_r[b]   <= 1'b0;
-        in_count_r[b]   <= '0;
+        in_valid_r[b]   <= 1'b0;
         out_mask_r[b]   <= '0;
         words_r[b]      <= '0;
         rd_pending_r[b] <= 1'b0;
@@ -139,18 +137,18 @@ module csw_store_free
         fr_valid_r[b]   <= i_free_valid[b];
         rd_pending_r[b] <= ram_read[b];
 
-        if (move[b] || complete[b]) begin
-          in_count_r[b] <= '0;
-        end else if (fr_valid_r[b]) begin
-          in_count_r[b] <= in_count_r[b] + 1'b1;
+        if (to_in) begin
+          if (fr_valid_r[b]) begin
+            in_valid_r[b] <= !in_valid_r[b];
+          end
+        end else if (|load_in) begin
+          in_valid_r[b] <= 1'b0;
         end
 
         if (rd_pending_r[b]) begin
           out_mask_r[b] <= '1;
-        end else if (move[b]) begin
-          out_mask_r[b] <= in_mask;
-        end else if (take[b]) begin
-          out_mask_r[b] <= out_mask_r[b] & ~out_first[b];
+        end else begin
+          out_mask_r[b] <= (out_mask_r[b] & ~(take[b] ? out_first[b] : '0)) | load_in | load_free;
         end
 
         if (ram_write[b]) begin
@@ -165,18 +163,17 @@ module csw_store_free
       end
     end
 
-    // Row registers, qualified by their valid and count fields
+    // Row registers, qualified by their valid and mask fields
     always_ff @(posedge i_clk) begin
       fr_row_r[b] <= i_free_row[b];
-      for (int k = 0; k < IN_ROWS; k++) begin
-        if (fr_valid_r[b] && in_count_r[b] == 2'(k)) begin
-          in_row_r[b][k] <= fr_row_r[b];
-        end
+      if (to_in && fr_valid_r[b] && !in_valid_r[b]) begin
+        in_row_r[b] <= fr_row_r[b];
       end
-      if (rd_pending_r[b]) begin
-        out_row_r[b] <= ram_rdata[b];
-      end else if (move[b]) begin
-        out_row_r[b] <= in_word;
+      for (int k = 0; k < LANES; k++) begin
+        if (rd_pending_r[b] || load_in[k] || load_free[k]) begin
+          out_row_r[b][k] <= rd_pending_r[b] ? ram_rdata[b][k*ROW_W+:ROW_W]
+                           : load_in[k]      ? in_row_r[b] : fr_row_r[b];
+        end
       end
     end
   end
@@ -186,19 +183,18 @@ module csw_store_free
   // ===========================================================================
   logic [WRITERS-1:0][PREALLOC-1:0][CELL_W-1:0] slot_r;
   logic [WRITERS-1:0][PREALLOC-1:0][CELL_W-1:0] slot_nxt;
-  logic [WRITERS-1:0][FILL_W-1:0]               fill_r;
-  logic [WRITERS-1:0][FILL_W-1:0]               fill_nxt;
+  logic [WRITERS-1:0][PREALLOC-1:0]             slot_load;
+  logic [WRITERS-1:0][PREALLOC-1:0]             held_r;
+  logic [WRITERS-1:0][PREALLOC-1:0]             held_nxt;
   logic [WRITERS-1:0][BANK_W-1:0]               pref_r;
   logic [WRITERS-1:0][BANK_W-1:0]               pref_nxt;
 
   logic [WRITERS-1:0]                           needy;
   logic [WRITERS-1:0]                           asking;
-  logic [WRITERS-1:0]                           urgent;
   logic [WRITERS-1:0]                           room;
   logic [WRITERS-1:0]                           push;
   logic [WRITERS-1:0][CELL_W-1:0]               push_cell;
   logic [BANKS-1:0][WRITERS-1:0]                offer;
-  logic [BANKS-1:0][WRITERS-1:0]                offer_req;
   logic [BANKS-1:0][WRITERS-1:0]                pick;
 
   assign o_pre_cell = slot_r;
@@ -206,10 +202,9 @@ module csw_store_free
   // Writer demand
   always_comb begin
     for (int w = 0; w < WRITERS; w++) begin
-      o_pre_valid[w] = (fill_r[w] == FILL_W'(PREALLOC));
+      o_pre_valid[w] = held_r[w][PREALLOC-1];
       needy[w]       = !o_pre_valid[w] || i_pop_req[w];
       room[w]        = !o_pre_valid[w] || i_pop[w];
-      urgent[w]      = (fill_r[w] < FILL_W'(2)) || (fill_r[w] == FILL_W'(2) && i_pop_req[w]);
     end
   end
 
@@ -224,52 +219,66 @@ module csw_store_free
     end
   end
 
-  // Each writer asks only the bank it prefers. A bank serves writers that
-  // will be short first, then the lowest index. A served writer moves to the
-  // next bank, so a writer that lost keeps its place and waits boundedly.
+  // Each writer asks only the bank it prefers, and only when it can take the
+  // cell this cycle (short of cells, or its pop granted). Priority rotates
+  // over the writers every cycle, the same for every bank, so a waiting
+  // writer is first within WRITERS cycles.
+  logic [WRITERS-1:0] prio_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prio_r <= '1;
+    end else begin
+      prio_r <= (prio_r[WRITERS-2:0] == '0) ? '1 : prio_r << 1;
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
+      logic [WRITERS-1:0] upper;
+      logic [WRITERS-1:0] ranked;
+      logic               seen;
       for (int w = 0; w < WRITERS; w++) begin
-        offer[b][w] = asking[w] && head_valid[b] && (pref_r[w] == BANK_W'(b));
+        offer[b][w] = asking[w] && room[w] && head_valid[b] && (pref_r[w] == BANK_W'(b));
       end
-      offer_req[b] = (|(offer[b] & urgent)) ? (offer[b] & urgent) : offer[b];
-      pick[b]      = offer_req[b] & ~(offer_req[b] - 1'b1);
+      upper  = offer[b] & prio_r;
+      ranked = (|upper) ? upper : offer[b];
+      seen   = 1'b0;
+      for (int w = 0; w < WRITERS; w++) begin
+        pick[b][w] = ranked[w] && !seen;
+        seen       = seen || ranked[w];
+      end
     end
   end
 
   // A writer with a full set takes a cell only when its pop is granted
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      take[b] = |(pick[b] & room);
+      take[b] = |pick[b];
     end
     for (int w = 0; w < WRITERS; w++) begin
       push[w]      = 1'b0;
       push_cell[w] = CELL_W'({head_row[pref_r[w]], pref_r[w]});
       for (int b = 0; b < BANKS; b++) begin
-        push[w] = push[w] | (pick[b][w] & room[w]);
+        push[w] = push[w] | pick[b][w];
       end
     end
   end
 
-  // Shift out on pop, append on push
+  // Shift out on pop, append on push. held_r marks the filled slots from
+  // slot 0 up, and each slot loads either its successor or the new cell.
   always_comb begin
     for (int w = 0; w < WRITERS; w++) begin
-      slot_nxt[w] = slot_r[w];
-      fill_nxt[w] = fill_r[w];
-      if (i_pop[w]) begin
-        for (int k = 0; k < PREALLOC - 1; k++) begin
-          slot_nxt[w][k] = slot_r[w][k+1];
-        end
-        fill_nxt[w] = fill_r[w] - 1'b1;
+      logic [PREALLOC-1:0] held_left;
+      logic [PREALLOC-1:0] insert;
+      held_left = i_pop[w] ? (held_r[w] >> 1) : held_r[w];
+      for (int k = 0; k < PREALLOC; k++) begin
+        insert[k] = push[w] && !held_left[k] && (k == 0 || held_left[(k > 0) ? k - 1 : 0]);
+        slot_load[w][k] = insert[k] || (i_pop[w] && k < PREALLOC - 1);
+        slot_nxt[w][k]  = (insert[k] || k == PREALLOC - 1) ? push_cell[w]
+                                                           : slot_r[w][(k < PREALLOC - 1) ? k + 1 : k];
       end
-      if (push[w]) begin
-        for (int k = 0; k < PREALLOC; k++) begin
-          if (fill_nxt[w] == FILL_W'(k)) begin
-            slot_nxt[w][k] = push_cell[w];
-          end
-        end
-        fill_nxt[w] = fill_nxt[w] + 1'b1;
-      end
+      held_nxt[w] = held_left | insert;
     end
   end
 
@@ -286,14 +295,18 @@ module csw_store_free
   // ===========================================================================
   // Free count
   // ===========================================================================
+  localparam int DELTA_W = $clog2(WRITERS + BANKS + 1) + 1;
+
   logic [COUNT_W-1:0] free_count_r;
+  logic [DELTA_W-1:0] free_delta;
+
+  assign free_delta = DELTA_W'($countones(i_free_valid)) - DELTA_W'($countones(i_pop));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_count_r <= COUNT_W'(CELLS);
     end else begin
-      free_count_r <= free_count_r + COUNT_W'($countones(i_free_valid))
-                                   - COUNT_W'($countones(i_pop));
+      free_count_r <= free_count_r + COUNT_W'(signed'(free_delta));
     end
   end
 
@@ -305,16 +318,22 @@ module csw_store_free
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int w = 0; w < WRITERS; w++) begin
-        fill_r[w] <= PRELOAD ? FILL_W'(PREALLOC) : '0;
+        held_r[w] <= PRELOAD ? '1 : '0;
         pref_r[w] <= PRELOAD ? BANK_W'(w * PREALLOC + PREALLOC) : BANK_W'(w);
         for (int k = 0; k < PREALLOC; k++) begin
           slot_r[w][k] <= PRELOAD ? CELL_W'(w * PREALLOC + k) : '0;
         end
       end
     end else begin
-      fill_r <= fill_nxt;
+      held_r <= held_nxt;
       pref_r <= pref_nxt;
-      slot_r <= slot_nxt;
+      for (int w = 0; w < WRITERS; w++) begin
+        for (int k = 0; k < PREALLOC; k++) begin
+          if (slot_load[w][k]) begin
+            slot_r[w][k] <= slot_nxt[w][k];
+          end
+        end
+      end
     end
   end
 
@@ -331,8 +350,8 @@ module csw_store_free
   logic [CELLS-1:0]                        owned_sh;
   logic [WORD_W-1:0]                       list_sh [BANKS][LIST_WORDS];
 
-  logic [CELLS-1:0][1:0]                   free_seen;
-  logic [CELLS-1:0][1:0]                   held_seen;
+  logic [1:0]                              free_seen [CELLS];
+  logic [1:0]                              held_seen [CELLS];
   logic [CELLS-1:0]                        conserve_bad;
   logic [CELLS-1:0]                        shadow_bad;
   logic [WRITERS-1:0]                      push_not_free;
@@ -392,8 +411,10 @@ module csw_store_free
 
   // Where each free row and each held cell sits now
   always_comb begin
-    free_seen = '0;
-    held_seen = '0;
+    for (int c = 0; c < CELLS; c++) begin
+      free_seen[c] = '0;
+      held_seen[c] = '0;
+    end
     list_rows = '0;
     for (int b = 0; b < BANKS; b++) begin
       for (int r = 0; r < ROWS; r++) begin
@@ -406,11 +427,9 @@ module csw_store_free
         free_seen[cell_id(BANK_W'(b), fr_row_r[b])] = bump(free_seen[cell_id(BANK_W'(b), fr_row_r[b])]);
         list_rows = list_rows + 1'b1;
       end
-      for (int k = 0; k < IN_ROWS; k++) begin
-        if (in_count_r[b] > 2'(k)) begin
-          free_seen[cell_id(BANK_W'(b), in_row_r[b][k])] = bump(free_seen[cell_id(BANK_W'(b), in_row_r[b][k])]);
-          list_rows = list_rows + 1'b1;
-        end
+      if (in_valid_r[b]) begin
+        free_seen[cell_id(BANK_W'(b), in_row_r[b])] = bump(free_seen[cell_id(BANK_W'(b), in_row_r[b])]);
+        list_rows = list_rows + 1'b1;
       end
       for (int k = 0; k < LANES; k++) begin
         if (out_mask_r[b][k]) begin
@@ -430,7 +449,7 @@ module csw_store_free
     end
     for (int w = 0; w < WRITERS; w++) begin
       for (int k = 0; k < PREALLOC; k++) begin
-        if (FILL_W'(k) < fill_r[w]) begin
+        if (held_r[w][k]) begin
           held_seen[slot_r[w][k][ID_W-1:0]] = bump(held_seen[slot_r[w][k][ID_W-1:0]]);
         end
       end
@@ -498,7 +517,7 @@ module csw_store_free
 
   for (genvar w = 0; w < WRITERS; w++) begin : g_writer_check
     a_pop_filled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop[w] |-> fill_r[w] != '0);
+      i_pop[w] |-> held_r[w][0]);
     a_pop_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pop[w] |-> i_pop_req[w]);
   end

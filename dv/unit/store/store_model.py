@@ -127,6 +127,25 @@ class Chain:
     written:  int = 0
     rewrite:  bool = False
     head_link: int = 0
+    cut:      bool = False                         # ends without a last flag
+
+
+def slot_of(index, ports):
+    """Bank slot of writer or reader index: port 0, the pairs, then the last slot."""
+    if index == 0:
+        return 0
+    if index >= ports:
+        return (ports // 2) + 1
+    return 1 + (index - 1) // 2
+
+
+def wait_bound(index, ports):
+    """Worst-case grant wait in cycles: three other slots, each followed by a cycle of
+    the other class, and for a pair member the partner's whole wait ahead of it."""
+    slot = slot_of(index, ports)
+    paired = 0 < slot <= ports // 2 and (index % 2 == 0 or index + 1 < ports)
+    single = 7
+    return 2 * single + 1 if paired else single
 
 
 # -----------------------------------------------------------------------------
@@ -144,6 +163,8 @@ class Writer:
         self.max_cells = MAX_CELLS
         self.pops      = 0
         self.grant_cycles = []
+        self.req_cycle = 0
+        self.waits     = []
 
     def start_chain(self):
         env = self.env
@@ -154,7 +175,8 @@ class Writer:
             return
         env.reserved += n
         self.chains -= 1
-        self.chain = Chain(n=n, rewrite=env.rng.random() < env.rewrite_rate)
+        cut = env.rng.random() < env.cut_rate
+        self.chain = Chain(n=n, rewrite=not cut and env.rng.random() < env.rewrite_rate, cut=cut)
 
     def drive(self, pre_valid, pre_cells):
         if self.request is not None:
@@ -169,15 +191,19 @@ class Writer:
         if chain.written < chain.n:
             if not pre_valid:
                 return None
-            last = chain.written == chain.n - 1
+            # A cut chain's last cell names two held cells and has no last flag
+            last = chain.written == chain.n - 1 and not chain.cut
             link = pack_link(pre_cells[1], pre_cells[2], last, rng.randint(1, 8))
             self.request = (pre_cells[0], data, link, True)
         elif chain.rewrite:
             self.request = (chain.cells[0], data, chain.head_link, False)
+        if self.request is not None:
+            self.req_cycle = self.env.cycle
         return self.request
 
     def granted(self, cycle):
         self.grant_cycles.append(cycle)
+        self.waits.append(cycle - self.req_cycle)
         cell, data, link, pop = self.request
         self.request = None
         self.env.model.write(cell, data, link, pop)
@@ -221,6 +247,8 @@ class Reader:
         self.grant_cycles  = []
         self.return_cycles = []
         self.free_cycles   = []
+        self.req_cycle     = None
+        self.waits         = []
 
     def busy(self):
         return self.chain is not None or self.queue or self.inflight or self.frees \
@@ -236,6 +264,7 @@ class Reader:
             self.returned[id(self.chain)] = [self.chain, 0]
         self.request = None
         if self.env.rng.random() < self.stall_rate:
+            self.req_cycle = None
             return None
         # A waiting head free goes ahead of the reads, as in the egress
         if self.frees:
@@ -243,11 +272,17 @@ class Reader:
         elif self.chain is not None and self.next_index in self.known:
             op = RD_READ if self.next_index == 0 else RD_READ_FREE
             self.request = (self.known[self.next_index], op)
+        if self.request is None:
+            self.req_cycle = None
+        elif self.req_cycle is None:
+            self.req_cycle = self.env.cycle
         return self.request
 
     def granted(self, cycle):
         cell, op = self.request
         self.request = None
+        self.waits.append(cycle - self.req_cycle)
+        self.req_cycle = None
         model = self.env.model
         if op == RD_FREE:
             self.frees.popleft()

@@ -9,8 +9,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotb.types import Logic
 
-from store_model import (CELL_BITS, CELL_W, CNT_W, LINK_BITS, OP_W, PREALLOC, RD_FREE,
-                         CheckError, Discarder, Reader, StoreModel, Writer, pack, unpack)
+from store_model import (CELL_BITS, CELL_W, CNT_W, LINK_BITS, OP_W, PREALLOC,
+                         CheckError, Discarder, Reader, StoreModel, Writer, pack, unpack,
+                         wait_bound)
 
 
 def value(signal):
@@ -39,6 +40,8 @@ class StoreEnv:
         self.free_count   = self.cells
         self.disc_rate    = 0.0
         self.rewrite_rate = 0.0
+        self.cut_rate     = 0.0
+        self.chains_cut   = 0
         self.sink         = False
         self.reader_of    = None
         self.chains_read  = 0
@@ -53,7 +56,10 @@ class StoreEnv:
         return len(self.model.owned) + self.reserved + n <= 1
 
     def hand_off(self, writer, chain):
-        if self.sink:
+        if chain.cut:
+            self.chains_cut += 1
+            self.discarders[writer].queue.append(chain)
+        elif self.sink:
             self.readers[0].frees.extend(chain.cells)
         elif self.rng.random() < self.disc_rate:
             self.discarders[writer].queue.append(chain)
@@ -97,6 +103,7 @@ class StoreEnv:
         pre_cells = [pre_cells[w * PREALLOC:(w + 1) * PREALLOC] for w in range(self.nw)]
         pre_valid = [(pre_valid >> w) & 1 for w in range(self.nw)]
         self.pre_valid = pre_valid
+        self.pre_cells = pre_cells
         self.free_count = value(dut.o_free_count)
         model.check_prealloc(pre_valid, pre_cells)
         model.check_free_count(self.free_count)
@@ -169,9 +176,28 @@ class StoreEnv:
         if self.cells >= 2 * self.held:
             assert all(self.pre_valid), "a writer is short of cells at the end"
         model.discarding.clear()
+        self.check_waits()
+
+    # Every grant within the worst case of its slot
+    def check_waits(self):
+        for kind, agents in (("writer", self.writers), ("reader", self.readers)):
+            for agent in agents:
+                bound = wait_bound(agent.index, self.ports)
+                worst = max(agent.waits, default=0)
+                assert worst <= bound, f"{kind} {agent.index} waited {worst} cycles, bound {bound}"
+
+    def wait_summary(self):
+        text = []
+        for kind, agents in (("writer", self.writers), ("reader", self.readers)):
+            for agent in agents:
+                if agent.waits:
+                    mean = sum(agent.waits) / len(agent.waits)
+                    text.append(f"{kind} {agent.index}: {len(agent.waits)} grants, "
+                                f"mean wait {mean:.2f}, worst {max(agent.waits)}")
+        return "; ".join(text)
 
 
-def configure(env, chains, idle, stall, disc, rewrite, min_cells=1, max_cells=17):
+def configure(env, chains, idle, stall, disc, rewrite, min_cells=1, max_cells=17, cut=0.0):
     for writer in env.writers:
         writer.chains    = chains
         writer.idle_rate = idle
@@ -181,6 +207,7 @@ def configure(env, chains, idle, stall, disc, rewrite, min_cells=1, max_cells=17
         reader.stall_rate = stall
     env.disc_rate    = disc
     env.rewrite_rate = rewrite
+    env.cut_rate     = cut
 
 
 # -----------------------------------------------------------------------------
@@ -262,6 +289,7 @@ async def test_bank_contention(dut):
     total = sum(r.reads for r in env.readers) + sum(w.pops for w in env.writers)
     dut._log.info("cycles %d, accesses %d, %.2f per cycle",
                   env.cycle, total, total / env.cycle)
+    dut._log.info("%s", env.wait_summary())
 
 
 @cocotb.test()
@@ -289,3 +317,104 @@ async def test_small_store(dut):
     dut._log.info("cycles %d, chains read %d, discarded %d",
                   env.cycle, env.chains_read, env.chains_discarded)
     assert env.chains_read > 0 and env.chains_discarded > 0
+
+
+@cocotb.test()
+async def test_pair_chain_rate(dut):
+    """A pair member alone writes and reads a chain at one cell per cycle."""
+    env = StoreEnv(dut)
+    await env.reset()
+    member = min(3, env.ports - 1)
+    writer = env.writers[member]
+    writer.chains    = 1
+    writer.min_cells = 17
+    writer.max_cells = 17
+    env.reader_of = lambda w: member
+    reader = env.readers[member]
+    while reader.chain is None and not reader.queue:
+        await env.step()
+    cycles = writer.grant_cycles
+    assert cycles == list(range(cycles[0], cycles[0] + 17)), f"write grants {cycles}"
+    await env.run(200)
+    cycles = reader.grant_cycles
+    assert cycles == list(range(cycles[0], cycles[0] + 17)), f"read grants {cycles}"
+    assert reader.return_cycles == [c + 2 for c in cycles], f"returns {reader.return_cycles}"
+    await env.drain()
+    env.check_end()
+
+
+@cocotb.test()
+async def test_pair_contention(dut):
+    """Both members of every pair write and read at full rate: grant waits stay
+    within their slot's worst case and the members share the slot."""
+    env = StoreEnv(dut)
+    await env.reset()
+    configure(env, chains=60, idle=0.0, stall=0.0, disc=0.1, rewrite=0.1, min_cells=3)
+    start = {}
+    done = {}
+    while not env.idle():
+        await env.step()
+        for w in env.writers:
+            if w.pops and w.index not in start:
+                start[w.index] = env.cycle
+            if w.chains == 0 and w.chain is None and w.index not in done:
+                done[w.index] = env.cycle
+        assert env.cycle < 40000, "traffic not drained"
+    await env.drain()
+    env.check_end()
+    dut._log.info("cycles %d; %s", env.cycle, env.wait_summary())
+
+    # Members of one pair finish their equal work at about the same time
+    for first in range(1, env.ports - 1, 2):
+        second = first + 1
+        span = [done[i] - start[i] for i in (first, second)]
+        assert min(span) >= 0.8 * max(span), f"pair {first}-{second} spans {span}"
+
+
+@cocotb.test()
+async def test_cut_chains(dut):
+    """Chains cut short (no last flag, last link naming held cells) are discarded
+    by count among normal traffic."""
+    env = StoreEnv(dut)
+    await env.reset()
+    configure(env, chains=60, idle=0.2, stall=0.1, disc=0.2, rewrite=0.2, cut=0.3)
+    await env.run(30000)
+    await env.drain()
+    env.check_end()
+    dut._log.info("cycles %d, chains read %d, discarded %d, cut %d",
+                  env.cycle, env.chains_read, env.chains_discarded, env.chains_cut)
+    assert env.chains_cut > 0 and env.chains_read > 0
+
+
+@cocotb.test()
+async def test_cut_chain_reuse(dut):
+    """A cut chain of n cells is discarded while its writer still holds the two
+    cells its last link names, and those cells start the writer's next chain."""
+    env = StoreEnv(dut)
+    await env.reset()
+    writer = env.writers[0]
+    env.reader_of = lambda w: 0
+    for n in range(1, 8):
+        writer.chains    = 1
+        writer.min_cells = n
+        writer.max_cells = n
+        env.cut_rate     = 1.0
+        while writer.chains or writer.chain is not None:
+            await env.step()
+        cut_chain = env.discarders[0].queue[-1]
+        link = env.model.mem[cut_chain.cells[-1]][1]
+        named = [(link >> 15) & 0x3FF, (link >> 5) & 0x3FF]
+
+        # The next chain starts while the discard may still be walking
+        writer.chains = 1
+        writer.min_cells = 3
+        writer.max_cells = 3
+        env.cut_rate = 0.0
+        await env.step()
+        assert env.pre_cells[0][:2] == named, f"held {env.pre_cells[0]}, named {named}"
+        await env.run(500)
+        reused = env.readers[0].grant_cycles
+        assert reused, "next chain not read"
+    await env.drain()
+    env.check_end()
+    assert env.chains_cut == 7 and env.chains_read == 7 and env.chains_discarded == 7

@@ -15,6 +15,7 @@ SOURCES = [
     "csw_pkg.sv",
     "csw_rr_arb.sv",
     "csw_ram_sp.sv",
+    "csw_store_arb.sv",
     "csw_store_bank.sv",
     "csw_store_free.sv",
     "csw_store_discard.sv",
@@ -27,7 +28,11 @@ SOURCES = [
 BUILDS = {
     "full":  ({"PORTS": 5, "CELLS": 1024, "BANKS": 4},
               "test_first_cycle_and_chain_rate,test_writer_full_rate,test_random_traffic,"
-              "test_bank_contention,test_long_discards"),
+              "test_bank_contention,test_long_discards,test_pair_chain_rate,"
+              "test_pair_contention,test_cut_chains,test_cut_chain_reuse"),
+    "mid":   ({"PORTS": 3, "CELLS": 64, "BANKS": 2},
+              "test_first_cycle_and_chain_rate,test_random_traffic,test_pair_chain_rate,"
+              "test_cut_chains,test_cut_chain_reuse"),
     "small": ({"PORTS": 2, "CELLS": 4, "BANKS": 2},
               "test_small_store"),
 }
