@@ -51,6 +51,9 @@ Each bank holds a cell RAM (256 x 256) and a link RAM (256 x 32) accessed
 together. A link entry (``link_t``) names the next two cells of the chain, a
 last-cell flag and the count of valid dwords.
 
+2.1 Writers and Readers
+-----------------------
+
 Every writer holds three preallocated cells (``o_pre_cell``), valid together
 (``o_pre_valid``). A writer appending to a chain writes cell ``pre_cell[0]``
 with link ``{pre_cell[1], pre_cell[2]}`` and ``wr_pop`` set, which consumes
@@ -63,14 +66,7 @@ A cell may be read only after its last write has been granted. Readers request
 a cell (``i_rd_req``, ``i_rd_cell``) and are granted in the same cycle. Data and
 link arrive with ``o_rd_valid`` exactly two cycles after the grant
 (``RD_LAT``). Because a link names two cells ahead and a descriptor carries the
-first two cells, a reader can request one cell per cycle along a chain. Each
-bank serves one access per cycle. Writers (five ingress ports and the local
-writer) go first, round robin among themselves, because an ingress has only a
-few cells of buffering while a reader has its prefetch buffer. When a writer
-wins over a waiting reader, the readers (five egress ports and the discard
-engine) take the bank in the next cycle, round robin among themselves, so
-under full contention the two groups alternate and no reader waits without
-bound.
+first two cells, a reader can request one cell per cycle along a chain.
 
 Cells are freed through the bank arbiter. Each read request carries an
 operation (``i_rd_op``, type ``rd_op_e``), and the operations are listed in the
@@ -84,12 +80,8 @@ Operation          RAM access   Data returned Cell freed
 ``RD_FREE``        no           no            at the grant
 ================== ============ ============= ==============
 
-An ``RD_FREE`` still takes its bank's grant for the cycle. Each bank therefore
-frees at most one cell per cycle, and the free map has one write port per
-bank. A cell freed at its grant is marked free at the next clock edge and
-reaches a writer's preallocation four cycles after the grant at the earliest,
-so it cannot be rewritten before its read data has been registered. An
-assertion checks that no cell is written within ``RD_LAT`` cycles of its free.
+An ``RD_FREE`` still takes its bank's grant for the cycle, so each bank frees
+at most one cell per cycle.
 
 The egress reads the head cell with ``RD_READ`` and every other cell with
 ``RD_READ_FREE``. The head cell stays owned until the TLP's last beat has been
@@ -98,15 +90,143 @@ two-entry queue and goes ahead of the egress's reads. The descriptor's credits
 are returned (``o_ret_*``) in the cycle after the head free is granted. While
 the queue is full the egress launches no TLP and holds back any end beat.
 
-A chain that is dropped is given to the discard engine (``i_disc_*``: head
-cell, second cell, number of cells). The engine reads cells 1, 3, 5 and so on
-with ``RD_READ_FREE`` to follow the links, and frees the other cells with
-``RD_FREE``, one operation per cycle. The last cell of the chain needs no link
-and is always freed with ``RD_FREE``.
+2.2 Bank Slots
+--------------
 
-The free map is one flop per cell, reset to all free, so the store is usable in
-the first cycle after reset. Allocation never finds the free map empty,
-because every stored cell is backed by credits (section 5).
+Each bank serves one access per cycle among four writer slots and four reader
+slots. A downstream port needs at most half a cell per cycle in each
+direction, so ports 1 and 2 share one slot of each kind and ports 3 and 4
+another. The slots are listed in the following table.
+
+==== ======================= =======================
+Slot Writer slot             Reader slot
+==== ======================= =======================
+0    ingress 0               egress 0
+1    ingress 1 and 2         egress 1 and 2
+2    ingress 3 and 4         egress 3 and 4
+3    local writer (source 5) discard engine
+==== ======================= =======================
+
+Within a pair the two members take turns: when both request, the member that
+was not granted last goes first, and the turn passes only when the slot is
+granted. This choice does not depend on the bank, so the grant stays in the
+request cycle. The slot's cell, data and link come from the chosen member
+through one 2:1 multiplexer, and every bank has one 4:1 write multiplexer over
+the four writer slots.
+
+Writers go first, round robin among the writer slots, because an ingress has
+only a few cells of buffering while a reader has its prefetch buffer. When a
+writer wins over a waiting reader, the reader slots take the bank in the next
+cycle, round robin among themselves, so under full contention the two groups
+alternate. The worst-case wait, counted in cycles from the first cycle of a
+request to its grant (0 when granted at once), follows from three other
+slots of the same kind, each followed by a cycle of the other kind, plus, for a
+pair member, the whole wait of its partner ahead of it. The bounds are listed
+in the following table.
+
+========================= ==================== ==================
+Slot member               Worst-case wait      Measured worst
+========================= ==================== ==================
+Ingress 0                 7 cycles             7
+Ingress 1 to 4            15 cycles            12
+Local writer              7 cycles             5
+Egress 0                  7 cycles             6
+Egress 1 to 4             15 cycles            13
+Discard engine            7 cycles             not measured
+========================= ==================== ==================
+
+The measured figures are the largest seen in the store unit tests
+``test_bank_contention`` and ``test_pair_contention``, in which all six
+writers and five readers run at full rate, and every store unit test checks
+the bounds. A bound is reached only when all slots of one kind meet on one
+bank in consecutive cycles. The allocator spreads each writer's cells over
+the banks (section 2.4), so the mean wait in those tests stays under 3 cycles.
+
+Read data is registered once after the macro, in one 256-bit register per
+reader slot, and the link in one register per slot. Both members of a pair see
+the same ``o_rd_data`` and ``o_rd_link`` wires, and ``o_rd_valid`` is raised
+only for the member that was granted. The discard engine takes the link only.
+
+2.3 Free Lists
+--------------
+
+Free cells are held per bank as row numbers. A bank's free rows are found in
+the places listed in the following table.
+
+================== ===========================================================
+Place              Contents
+================== ===========================================================
+Fresh counter      Rows not yet handed out since reset, from the counter up
+Free register      The row freed by the last grant, registered
+Out stage          Up to two rows ready for allocation
+In stage           One row waiting for a second to make a list word
+List RAM           Words of two rows, used as a stack
+================== ===========================================================
+
+The counter starts past the rows taken by the writers' preallocation at reset
+and hands out rows until it reaches the end of the bank. It is never reused,
+so the list RAM needs no initialization and the store is usable in the first
+cycle after reset. The allocator takes the lowest out-stage row first, and a
+fresh row when the out stage is empty.
+
+A freed row is registered in the cycle after its grant. It then fills an
+empty lane of the out stage. When the out stage is full, or is being refilled
+from the RAM, the row goes to the in stage, and a second row completes a word
+that is written to the list RAM. An empty out stage is refilled from the in
+stage and the free register, or, when nothing is staged, by a read of the top
+word of the list RAM. The word is loaded into the out stage from the macro
+output, so two cycles pass between an empty out stage and its refill from
+the RAM. The RAM is never read and written in the same cycle, because a write
+needs a full out stage and a read an empty one, so one single-port macro
+serves both. Every RAM control signal comes from registers.
+
+The list RAM is a ``fakeram7_256x32`` macro per bank, of which 128 words of
+16 bits are used. A freed cell reaches a writer's preallocation three cycles
+after its grant at the earliest, so it cannot be rewritten before its read
+data has been registered. An assertion checks that no cell is written within
+``RD_LAT`` cycles of its free.
+
+2.4 Allocation
+--------------
+
+Each writer prefers one bank at a time and moves to the next bank after each
+cell it receives, so consecutive cells of a chain fall in consecutive banks
+and two writers that meet on a bank drift apart. A writer whose preferred bank
+has no row to give moves on in the next cycle. A writer asks only when it can
+take the cell in this cycle: when it holds fewer than three cells, or when its
+pop is granted. A bank gives one row per cycle. Priority among the writers
+rotates every cycle, the same for every bank, so a waiting writer is first
+within six cycles. A store too small to fill every writer (the four-cell
+build) serves only the lowest writer short of cells.
+
+Allocation never finds the free lists empty while a writer is short, because
+every stored cell is backed by credits (section 5). An assertion checks this.
+
+2.5 Chain Discard
+-----------------
+
+A chain that is dropped is given to the discard engine (``i_disc_*``: head
+cell, second cell, number of cells written). The engine frees exactly that
+number of cells. It reads cells 1, 3, 5 and so on with ``RD_READ_FREE`` to
+follow the links, and frees the other cells with ``RD_FREE``, one operation
+per cycle. The last written cell needs no link and is always freed with
+``RD_FREE``, and a cell's link is used only for the cells within the count.
+A chain cut by link-down, or a payload shorter than its Length field, ends
+without a last flag, and its last written cell names two preallocated cells
+that were never written and are still held by the writer. The engine never
+reads that link, so those cells stay with the writer.
+
+2.6 Cell Conservation
+---------------------
+
+Every cell is in exactly one state: free (in one of the places of section
+2.3), held in a writer's preallocation, or owned (written into a chain and not
+yet freed). A simulation-only shadow of each cell's state and a copy of each
+list RAM are checked every cycle by concurrent assertions. They find each free
+row in exactly one place and each held cell in exactly one writer slot, and
+check that allocation takes only free cells, a pop only held cells and a free
+only owned cells. The checks hold at every size the store is built for,
+including two ports, four cells and two banks.
 
 3. Ingress
 ==========
