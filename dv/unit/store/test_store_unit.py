@@ -13,7 +13,6 @@ from unit_run import run_unit  # noqa: E402
 
 SOURCES = [
     "csw_pkg.sv",
-    "csw_rr_arb.sv",
     "csw_ram_sp.sv",
     "csw_store_arb.sv",
     "csw_store_bank.sv",
