@@ -219,10 +219,11 @@ module csw_store_free
     end
   end
 
-  // Each writer asks only the bank it prefers, and only when it can take the
-  // cell this cycle (short of cells, or its pop granted). Priority rotates
-  // over the writers every cycle, the same for every bank, so a waiting
-  // writer is first within WRITERS cycles.
+  // Each writer asks only the bank it prefers. Priority rotates over the
+  // writers every cycle, the same for every bank, so a waiting writer is
+  // first within WRITERS cycles. The pick does not wait for this cycle's
+  // write grants: a full writer takes its cell only if its pop is granted,
+  // which keeps the grant out of the priority logic.
   logic [WRITERS-1:0] prio_r;
 
   always_ff @(posedge i_clk) begin
@@ -239,7 +240,7 @@ module csw_store_free
       logic [WRITERS-1:0] ranked;
       logic               seen;
       for (int w = 0; w < WRITERS; w++) begin
-        offer[b][w] = asking[w] && room[w] && head_valid[b] && (pref_r[w] == BANK_W'(b));
+        offer[b][w] = asking[w] && head_valid[b] && (pref_r[w] == BANK_W'(b));
       end
       upper  = offer[b] & prio_r;
       ranked = (|upper) ? upper : offer[b];
@@ -254,13 +255,13 @@ module csw_store_free
   // A writer with a full set takes a cell only when its pop is granted
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      take[b] = |pick[b];
+      take[b] = |(pick[b] & room);
     end
     for (int w = 0; w < WRITERS; w++) begin
       push[w]      = 1'b0;
       push_cell[w] = CELL_W'({head_row[pref_r[w]], pref_r[w]});
       for (int b = 0; b < BANKS; b++) begin
-        push[w] = push[w] | pick[b][w];
+        push[w] = push[w] | (pick[b][w] & room[w]);
       end
     end
   end

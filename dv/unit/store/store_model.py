@@ -248,6 +248,7 @@ class Reader:
         self.return_cycles = []
         self.free_cycles   = []
         self.req_cycle     = None
+        self.last_request  = None
         self.waits         = []
 
     def busy(self):
@@ -272,10 +273,13 @@ class Reader:
         elif self.chain is not None and self.next_index in self.known:
             op = RD_READ if self.next_index == 0 else RD_READ_FREE
             self.request = (self.known[self.next_index], op)
+        # A reader may change its request while it waits (a head free goes
+        # ahead), so the wait of each request is counted from its own start.
         if self.request is None:
             self.req_cycle = None
-        elif self.req_cycle is None:
+        elif self.req_cycle is None or self.request != self.last_request:
             self.req_cycle = self.env.cycle
+        self.last_request = self.request
         return self.request
 
     def granted(self, cycle):
