@@ -127,11 +127,11 @@ in the following table.
 ========================= ==================== ==================
 Slot member               Worst-case wait      Measured worst
 ========================= ==================== ==================
-Ingress 0                 7 cycles             7
+Ingress 0                 7 cycles             5
 Ingress 1 to 4            15 cycles            12
-Local writer              7 cycles             5
-Egress 0                  7 cycles             6
-Egress 1 to 4             15 cycles            13
+Local writer              7 cycles             7
+Egress 0                  7 cycles             7
+Egress 1 to 4             15 cycles            12
 Discard engine            7 cycles             not measured
 ========================= ==================== ==================
 
@@ -190,14 +190,16 @@ data has been registered. An assertion checks that no cell is written within
 --------------
 
 Each writer prefers one bank at a time and moves to the next bank after each
-cell it receives, so consecutive cells of a chain fall in consecutive banks
-and two writers that meet on a bank drift apart. A writer whose preferred bank
-has no row to give moves on in the next cycle. A writer asks only when it can
-take the cell in this cycle: when it holds fewer than three cells, or when its
-pop is granted. A bank gives one row per cycle. Priority among the writers
-rotates every cycle, the same for every bank, so a waiting writer is first
-within six cycles. A store too small to fill every writer (the four-cell
-build) serves only the lowest writer short of cells.
+cell it receives, so consecutive cells of a chain usually fall in
+consecutive banks and two writers that meet on a bank drift apart. A writer whose preferred bank
+has no row to give moves on in the next cycle. A writer asks when it holds
+fewer than three cells or requests a pop. A bank picks one writer per cycle,
+and priority among the writers rotates every cycle, the same for every bank,
+so a waiting writer is first within six cycles. A writer holding three cells
+takes the row only if its pop is granted in that cycle. The pick does not
+depend on the write grants, which keeps the bank arbitration and the
+allocation in separate logic cones. A store too small to fill every writer
+(the four-cell build) serves only the lowest writer that needs a cell.
 
 Allocation never finds the free lists empty while a writer is short, because
 every stored cell is backed by credits (section 5). An assertion checks this.
