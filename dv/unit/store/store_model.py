@@ -130,22 +130,15 @@ class Chain:
     cut:      bool = False                         # ends without a last flag
 
 
-def slot_of(index, ports):
-    """Bank slot of writer or reader index: port 0, the pairs, then the last slot."""
-    if index == 0:
-        return 0
-    if index >= ports:
-        return (ports // 2) + 1
-    return 1 + (index - 1) // 2
-
-
 def wait_bound(index, ports):
     """Worst-case grant wait in cycles: three other slots, each followed by a cycle of
     the other class, and for a pair member the partner's whole wait ahead of it."""
-    slot = slot_of(index, ports)
-    paired = 0 < slot <= ports // 2 and (index % 2 == 0 or index + 1 < ports)
     single = 7
-    return 2 * single + 1 if paired else single
+    if 0 < index < ports:
+        partner = index + 1 if index % 2 else index - 1
+        if 0 < partner < ports:
+            return 2 * single + 1
+    return single
 
 
 # -----------------------------------------------------------------------------
