@@ -189,13 +189,14 @@ Port      Posted (H / D)   Non-posted       Completion
 
 Limits grow by two mechanisms. Credits of every TLP received on port n are
 returned to port n when the TLP leaves the store: when it has been transmitted,
-dropped, or answered by the switch. While a partner's available credits in
-the posted or completion class of any port, counted as the limit the core has
-reached minus the credits it has received, stay below one largest TLP (one
-header or 32 data credits), the core grants that class one
-more header and 32 data credits from the shared pool, up to the class's cap of
-160 cells (ports 1 to 4) or 300 cells (port 0). Credits granted are never
-withdrawn. The non-posted class never grows.
+dropped, or answered by the switch. The posted and completion classes of ports
+1 to 4 also grow from a shared pool. Each such class is judged once every 288
+cycles. When the partner's received header count has reached the limit sent
+in the first UpdateFC acknowledged after the previous judgement (the InitFC
+value at first), the header window doubles, in steps of one header and 32 data
+credits, up to the cap of 160 cells (9 headers and 288 data credits) and while
+the pool of 11 steps has room. Credits granted are never withdrawn. Port 0 and
+the non-posted classes never grow.
 
 An UpdateFC is requested at least every 18,000 cycles (30 us) for every class,
 also when nothing changed.
@@ -273,9 +274,10 @@ The flush will follow these rules:
 ----------
 
 Routing uses one configuration snapshot per TLP, taken when its header is
-received. A configuration write received on port 0 is a barrier on that port:
-no TLP received on port 0 after it is routed until the write has taken effect,
-and TLPs received before it keep the route they were given. TLPs received on
+received. A configuration request received on port 0, read or write, is a
+barrier on that port: no TLP received on port 0 after it is routed until the
+request has been accepted by the configuration space (a write has then taken
+effect), and TLPs received before it keep the route they were given. TLPs received on
 ports 1 to 4 are not ordered against a configuration write on port 0. They see
 the write once it has taken effect, which is before its completion is sent. A TLP is never sent back
 out of the port it arrived on.
@@ -294,11 +296,17 @@ Ingress   Condition                                   Egress
 0         In the window of downstream bridge k        k
 0         Otherwise                                   Unsupported
 k         In the window of downstream bridge j, j!=k  j (peer to peer)
-k         In bridge k's own window                    Unsupported
+k         In bridge k's own window, inside the upstream   Unsupported
+          bridge's windows
 k         Outside every downstream window and outside 0
           the upstream bridge's windows
 k         Otherwise                                   Unsupported
 ========= =========================================== =========================
+
+Port k does not compare bridge k's own windows. A request in bridge k's own
+window is unsupported because software places that window inside the upstream
+bridge's windows. A window programmed outside them is not claimed at port k, so
+a request to it leaves upstream.
 
 I/O requests are routed the same way against the I/O windows and the I/O
 Space Enable bits. The I/O window decodes 32-bit I/O addresses.

@@ -354,8 +354,9 @@ class SwitchModel:
 
         if enables and not self.bridges[port].bus_master:
             return None, f"bridge {port} Bus Master Enable off"
-        if port in hits:
-            return None, f"{space} address {address:#x} in the ingress bridge's own window"
+        # The ingress bridge's own window is not compared; it lies inside the
+        # upstream bridge's windows whenever software programs it sensibly
+        hits = [k for k in hits if k != port]
         if hits:
             target = hits[0]
             if enables and self.PEER_NEEDS_SPACE_EN and not self._space_en(self.bridges[target], io):
