@@ -139,11 +139,14 @@ cells after it.
 On port 0 a beat is a whole cell. It is held in the beat register, from which
 the header is parsed, and moves into the cell buffer as it is resolved. The
 beat register waits while the buffer is full. On ports 1 to 4 a beat is
-written into the cell buffer as it is transferred, and the first beat of each
-TLP is also registered for the parse.
+written into the cell buffer as it is transferred, and the header is parsed
+from the newest entry of the lead lane. No beat is taken while a header waits
+for its parse, so that entry still holds it.
 
 The buffer has a lead lane, holding the first beat of each cell and the cell's
-state, and on 128-bit ports a tail lane for second beats. The depths are set by
+state, and on 128-bit ports a tail lane for second beats. The lead lane shifts
+on every push, so its newest entry is always entry 0 and a cell is resolved
+in entry 0, or in entry 1 when a push moves it in the same cycle. The depths are set by
 the two cycles from a transfer to the earliest write request and by the
 registered ready, as the following table shows.
 

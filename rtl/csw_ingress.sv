@@ -86,8 +86,6 @@ module csw_ingress
   logic [BEAT_DW-1:0]       p1_dwen_r;
   logic                     p1_cell_r;
   logic                     p1_half_r;
-  logic [WB_W-1:0]          p1_entry_r;
-  logic [HDR_BITS-1:0]      hdr_r;
   logic [BEAT_DW*32-1:0]    p1_data_r;
   logic [HDR_BITS-1:0]      hdr;
   logic                     phase_r;
@@ -146,7 +144,7 @@ module csw_ingress
   logic                     barrier_nxt;
 
   // Cell buffer
-  logic [WB_W-1:0]          fill_entry;
+  logic [BEAT_DW*32-1:0]    newest;
   logic                     space_nxt;
   logic                     lead_room;
   logic                     resolve;
@@ -253,23 +251,21 @@ module csw_ingress
       p1_dwen_r  <= i_rx_dwen;
       p1_cell_r  <= cell_end;
       p1_half_r  <= phase_r;
-      p1_entry_r <= fill_entry;
     end
     if (STAGED && rx_fire) begin
       p1_data_r <= i_rx_data;
     end
-    if (!STAGED && rx_fire && i_rx_sop) begin
-      hdr_r <= HDR_BITS'(i_rx_data);
-    end
   end
 
+  // On ports 1 to 4 the header beat is the newest entry of the cell buffer
+  // until it is parsed, because no beat is taken while the parse waits.
   if (STAGED) begin : g_hdr_beat
-    logic unused_hdr;
-    assign hdr        = p1_data_r[HDR_BITS-1:0];
-    assign unused_hdr = ^hdr_r;
-  end else begin : g_hdr_reg
+    logic unused_newest;
+    assign hdr           = p1_data_r[HDR_BITS-1:0];
+    assign unused_newest = ^newest;
+  end else begin : g_hdr_lead
     logic unused_beat;
-    assign hdr         = hdr_r;
+    assign hdr         = HDR_BITS'(newest);
     assign unused_beat = ^p1_data_r;
   end
 
@@ -418,14 +414,12 @@ module csw_ingress
     .i_fill             (STAGED ? p1_go : rx_fire),
     .i_fill_half        (phase_r),
     .i_fill_data        (STAGED ? p1_data_r : i_rx_data),
-    .o_fill_entry       (fill_entry),
+    .o_newest           (newest),
     .i_next_half        (phase_nxt),
     .o_space_nxt        (space_nxt),
     .o_room             (lead_room),
     .i_convert          (parse && convert),
-    .i_convert_entry    (STAGED ? fill_entry : p1_entry_r),
     .i_resolve          (resolve || drop_half),
-    .i_resolve_entry    ((resolve && !STAGED) ? p1_entry_r : fill_entry),
     .i_resolve_skip     (!resolve || !keep_cell),
     .i_resolve_first    (cell_first),
     .i_resolve_slot     (slot_now),

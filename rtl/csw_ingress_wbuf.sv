@@ -15,18 +15,16 @@ module csw_ingress_wbuf
   input  logic                            i_fill,
   input  logic                            i_fill_half,
   input  logic [BEAT_DW*32-1:0]           i_fill_data,
-  output logic [WB_W-1:0]                 o_fill_entry,
+  output logic [BEAT_DW*32-1:0]           o_newest,
   input  logic                            i_next_half,
   output logic                            o_space_nxt,
   output logic                            o_room,
 
   // Type 1 to Type 0 conversion, in the parse cycle
   input  logic                            i_convert,
-  input  logic [WB_W-1:0]                 i_convert_entry,
 
   // Resolve, one cycle after the cell's last beat
   input  logic                            i_resolve,
-  input  logic [WB_W-1:0]                 i_resolve_entry,
   input  logic                            i_resolve_skip,
   input  logic                            i_resolve_first,
   input  logic [SLOT_W-1:0]               i_resolve_slot,
@@ -68,50 +66,42 @@ module csw_ingress_wbuf
     OWN_REWRITE = 2'd2
   } owner_e;
 
-  function automatic logic [LEAD_W-1:0] next_lead(input logic [LEAD_W-1:0] entry);
-    return (entry == LEAD_W'(LEAD_DEPTH - 1)) ? '0 : entry + 1'b1;
-  endfunction
-
-  function automatic logic [LEAD_W-1:0] prev_lead(input logic [LEAD_W-1:0] entry);
-    return (entry == '0) ? LEAD_W'(LEAD_DEPTH - 1) : entry - 1'b1;
-  endfunction
-
   // ===========================================================================
   // Lead lane: first beat of every cell, with the cell's state
   // ===========================================================================
-  logic [BEAT_BITS-1:0] lead_r     [LEAD_DEPTH];
-  logic                 last_r     [LEAD_DEPTH];
-  logic [3:0]           dw_count_r [LEAD_DEPTH];
-  logic                 first_r    [LEAD_DEPTH];
-  logic [SLOT_W-1:0]    slot_r     [LEAD_DEPTH];
+  // Entries shift on every push, so entry 0 is the newest and the oldest is
+  // at the count less one. The beat in the parse stage always belongs to the
+  // newest cell, so a resolve or a conversion targets entry 0, or entry 1
+  // when a push moves it in the same cycle. On port 0 a cell is resolved as
+  // it is pushed and the target is the new entry 0.
+  logic [BEAT_BITS-1:0]  lead_r     [LEAD_DEPTH];
+  logic                  last_r     [LEAD_DEPTH];
+  logic [3:0]            dw_count_r [LEAD_DEPTH];
+  logic                  first_r    [LEAD_DEPTH];
+  logic [SLOT_W-1:0]     slot_r     [LEAD_DEPTH];
   logic [LEAD_DEPTH-1:0] resolved_r;
   logic [LEAD_DEPTH-1:0] skip_r;
   logic [LEAD_DEPTH-1:0] tail_r;
 
-  logic [LEAD_W-1:0]    lead_head_r;
-  logic [LEAD_W-1:0]    lead_tail_r;
-  logic [LEAD_W-1:0]    resolve_entry;
-  logic [LEAD_W-1:0]    convert_entry;
-  logic [WB_W-1:0]      lead_count_r;
-  owner_e               owner_r;
+  logic [WB_W-1:0]       lead_count_r;
+  logic [LEAD_W-1:0]     lead_head;
+  logic [LEAD_W-1:0]     target;
+  owner_e                owner_r;
 
-  logic                 lead_push;
-  logic                 head_valid;
-  logic                 head_ready;
-  logic                 skip_pop;
-  logic                 append_req;
-  logic                 sel_rewrite;
-  logic                 sel_append;
-  logic                 pop;
-  logic [CELL_BITS-1:0] cell_data;
+  logic                  lead_push;
+  logic                  head_valid;
+  logic                  head_ready;
+  logic                  skip_pop;
+  logic                  append_req;
+  logic                  sel_rewrite;
+  logic                  sel_append;
+  logic                  pop;
+  logic [CELL_BITS-1:0]  cell_data;
 
-  assign lead_push    = i_fill && !i_fill_half;
-  assign o_fill_entry  = WB_W'(i_fill_half ? prev_lead(lead_tail_r) : lead_tail_r);
-  assign resolve_entry = LEAD_W'(i_resolve_entry);
-  assign convert_entry = LEAD_W'(i_convert_entry);
-
-  logic unused_entry;
-  assign unused_entry = ^{i_resolve_entry, i_convert_entry};
+  assign lead_push = i_fill && !i_fill_half;
+  assign lead_head = LEAD_W'(lead_count_r - 1'b1);
+  assign target    = LEAD_W'((HALVES > 1) && lead_push);
+  assign o_newest  = lead_r[0];
 
   // ===========================================================================
   // Tail lane, second beat of a cell on 128-bit ports
@@ -128,10 +118,10 @@ module csw_ingress_wbuf
     logic [1:0]           half_count_nxt;
 
     assign half_push      = i_fill && i_fill_half;
-    assign half_pop       = pop && tail_r[lead_head_r];
+    assign half_pop       = pop && tail_r[lead_head];
     assign half_count_nxt = half_count_r + 2'(half_push) - 2'(half_pop);
     assign tail_space_nxt = (half_count_nxt < 2'(TAIL_DEPTH));
-    assign cell_data      = {half_r[half_head_r], lead_r[lead_head_r]};
+    assign cell_data      = {half_r[half_head_r], lead_r[lead_head]};
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -161,7 +151,7 @@ module csw_ingress_wbuf
     logic unused_tail;
     assign unused_tail    = ^tail_r;
     assign tail_space_nxt = 1'b0;
-    assign cell_data      = CELL_BITS'(lead_r[lead_head_r]);
+    assign cell_data      = CELL_BITS'(lead_r[lead_head]);
   end
 
   // ===========================================================================
@@ -169,9 +159,9 @@ module csw_ingress_wbuf
   // ===========================================================================
   // A request stays with its owner until granted, so the store sees it stable.
   assign head_valid  = (lead_count_r != '0);
-  assign head_ready  = head_valid && resolved_r[lead_head_r];
-  assign skip_pop    = head_ready && skip_r[lead_head_r];
-  assign append_req  = head_ready && !skip_r[lead_head_r] && i_pre_valid;
+  assign head_ready  = head_valid && resolved_r[lead_head];
+  assign skip_pop    = head_ready && skip_r[lead_head];
+  assign append_req  = head_ready && !skip_r[lead_head] && i_pre_valid;
 
   assign sel_rewrite = (owner_r == OWN_REWRITE) || ((owner_r == OWN_NONE) && i_rw_req);
   assign sel_append  = (owner_r == OWN_APPEND)
@@ -190,15 +180,15 @@ module csw_ingress_wbuf
     end else begin
       o_wr_link.next0    = i_pre_cell[1];
       o_wr_link.next1    = i_pre_cell[2];
-      o_wr_link.last     = last_r[lead_head_r];
-      o_wr_link.dw_count = dw_count_r[lead_head_r];
+      o_wr_link.last     = last_r[lead_head];
+      o_wr_link.dw_count = dw_count_r[lead_head];
     end
   end
 
   assign o_rw_gnt    = sel_rewrite && i_wr_gnt;
   assign o_app_gnt   = sel_append && i_wr_gnt;
-  assign o_app_slot  = slot_r[lead_head_r];
-  assign o_app_first = first_r[lead_head_r];
+  assign o_app_slot  = slot_r[lead_head];
+  assign o_app_first = first_r[lead_head];
   assign pop         = skip_pop || o_app_gnt;
 
   always_ff @(posedge i_clk) begin
@@ -224,24 +214,20 @@ module csw_ingress_wbuf
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lead_head_r  <= '0;
-      lead_tail_r  <= '0;
       lead_count_r <= '0;
       resolved_r   <= '0;
       skip_r       <= '0;
       tail_r       <= '0;
     end else begin
       if (lead_push) begin
-        lead_tail_r             <= next_lead(lead_tail_r);
-        resolved_r[lead_tail_r] <= 1'b0;
-      end
-      if (pop) begin
-        lead_head_r <= next_lead(lead_head_r);
+        resolved_r <= {resolved_r[LEAD_DEPTH-2:0], 1'b0};
+        skip_r     <= {skip_r[LEAD_DEPTH-2:0], 1'b0};
+        tail_r     <= {tail_r[LEAD_DEPTH-2:0], 1'b0};
       end
       if (i_resolve) begin
-        resolved_r[resolve_entry] <= 1'b1;
-        skip_r[resolve_entry]     <= i_resolve_skip;
-        tail_r[resolve_entry]     <= i_resolve_tail;
+        resolved_r[target] <= 1'b1;
+        skip_r[target]     <= i_resolve_skip;
+        tail_r[target]     <= i_resolve_tail;
       end
       lead_count_r <= lead_count_nxt;
     end
@@ -250,16 +236,23 @@ module csw_ingress_wbuf
   // Entry contents need no reset, they are read only once resolved
   always_ff @(posedge i_clk) begin
     if (lead_push) begin
-      lead_r[lead_tail_r] <= i_fill_data;
+      lead_r[0]     <= i_fill_data;
+      for (int k = 1; k < LEAD_DEPTH; k++) begin
+        lead_r[k]     <= lead_r[k-1];
+        first_r[k]    <= first_r[k-1];
+        slot_r[k]     <= slot_r[k-1];
+        last_r[k]     <= last_r[k-1];
+        dw_count_r[k] <= dw_count_r[k-1];
+      end
     end
     if (i_convert) begin
-      lead_r[convert_entry][0] <= 1'b0;
+      lead_r[target][0] <= 1'b0;
     end
     if (i_resolve) begin
-      first_r[resolve_entry]    <= i_resolve_first;
-      slot_r[resolve_entry]     <= i_resolve_slot;
-      last_r[resolve_entry]     <= i_resolve_last;
-      dw_count_r[resolve_entry] <= i_resolve_dw_count;
+      first_r[target]    <= i_resolve_first;
+      slot_r[target]     <= i_resolve_slot;
+      last_r[target]     <= i_resolve_last;
+      dw_count_r[target] <= i_resolve_dw_count;
     end
   end
 
@@ -269,10 +262,13 @@ module csw_ingress_wbuf
 `ifndef SYNTHESIS
   a_no_overflow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lead_count_r == WB_W'(LEAD_DEPTH) |-> !lead_push || pop);
-  a_resolve_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_resolve && !(lead_push && (resolve_entry == lead_tail_r)) |-> !resolved_r[resolve_entry]);
-  a_convert_unresolved : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_convert && !(lead_push && (convert_entry == lead_tail_r)) |-> !resolved_r[convert_entry]);
+  if (HALVES > 1) begin : g_resolve_newest
+    a_resolve_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resolve || i_convert |-> (lead_count_r != '0) && !resolved_r[0]);
+  end else begin : g_resolve_pushed
+    a_resolve_pushed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_resolve || i_convert |-> lead_push);
+  end
   a_push_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lead_push |-> lead_count_r != WB_W'(LEAD_DEPTH));
   // The second half of a cell without one is not written through and may change
