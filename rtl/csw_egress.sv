@@ -78,6 +78,11 @@ module csw_egress
   localparam logic [1:0] WEIGHT_NP  = 2'd1;
   localparam logic [1:0] WEIGHT_CPL = 2'd2;
 
+  if ((WEIGHT_P == 2'd0) || (WEIGHT_NP == 2'd0) || (WEIGHT_CPL == 2'd0) ||
+      (WEIGHT_P > 2'd2) || (WEIGHT_NP > 2'd2) || (WEIGHT_CPL > 2'd2)) begin : g_bad_weight
+    $error("csw_egress: class weights must be one or two");
+  end
+
   localparam logic [DWC_W-1:0] FULL_CELL = DWC_W'(CELL_DW);
 
   function automatic logic [1:0] class_weight(input logic [1:0] cls);
@@ -90,6 +95,19 @@ module csw_egress
 
   function automatic logic [1:0] class_after(input logic [1:0] cls);
     return (cls == 2'(NUM_CLS - 1)) ? 2'd0 : cls + 2'd1;
+  endfunction
+
+  // Available credits at least those needed. The highest differing bit
+  // decides, written as a ripple of multiplexers because the adder form of
+  // the compare is three times larger.
+  function automatic logic credits_cover(input logic [TLP_DCRED_W-1:0] avail,
+                                         input logic [TLP_DCRED_W-1:0] need);
+    logic enough;
+    enough = 1'b1;
+    for (int b = 0; b < TLP_DCRED_W; b++) begin
+      enough = (avail[b] ^ need[b]) ? avail[b] : enough;
+    end
+    return enough;
   endfunction
 
   // Enables for the first n dwords
@@ -129,9 +147,9 @@ module csw_egress
   desc_t              launch_desc;
 
   logic [1:0]         rr_ptr_r;
-  logic [1:0]         rr_used_r;
+  logic               rr_again_r;
   logic [1:0]         rr_ptr_nxt;
-  logic [1:0]         rr_used_nxt;
+  logic               rr_again_nxt;
 
   logic               pend_valid_r;
   logic               tlp_room;
@@ -142,7 +160,7 @@ module csw_egress
       hdr_ok[c]    = i_tx_hdr_inf[c] || (i_tx_hdr_avail[c] != '0);
       data_ok[c]   = i_tx_data_inf[c] ||
                      (i_tx_data_avail[c][DCRED_W-1:TLP_DCRED_W] != '0) ||
-                     (i_tx_data_avail[c][TLP_DCRED_W-1:0] >= i_head_desc[c].tx_data);
+                     credits_cover(i_tx_data_avail[c][TLP_DCRED_W-1:0], i_head_desc[c].tx_data);
       cls_ready[c] = i_head_valid[c] && i_head_eligible[c] && hdr_ok[c] && data_ok[c];
     end
   end
@@ -171,30 +189,27 @@ module csw_egress
                      : (launch_cls == CLS_NP) ? i_head_desc[CLS_NP]
                                               : i_head_desc[CLS_CPL];
 
-  // Weighted turn, a class keeps the turn until it has used its weight
+  // Weighted turn, a class keeps the turn until it has used its weight.
+  // Weights are one or two, so one flop tells whether the turn is half used.
   always_comb begin
-    logic [1:0] used;
-    used        = ((launch_cls == rr_ptr_r) ? rr_used_r : 2'd0) + 2'd1;
-    rr_ptr_nxt  = rr_ptr_r;
-    rr_used_nxt = rr_used_r;
+    logic turn_done;
+    turn_done    = ((launch_cls == rr_ptr_r) && rr_again_r) ||
+                   (class_weight(launch_cls) == 2'd1);
+    rr_ptr_nxt   = rr_ptr_r;
+    rr_again_nxt = rr_again_r;
     if (launch) begin
-      if (used >= class_weight(launch_cls)) begin
-        rr_ptr_nxt  = class_after(launch_cls);
-        rr_used_nxt = '0;
-      end else begin
-        rr_ptr_nxt  = launch_cls;
-        rr_used_nxt = used;
-      end
+      rr_ptr_nxt   = turn_done ? class_after(launch_cls) : launch_cls;
+      rr_again_nxt = !turn_done;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_ptr_r  <= CLS_P;
-      rr_used_r <= '0;
+      rr_ptr_r   <= CLS_P;
+      rr_again_r <= 1'b0;
     end else begin
-      rr_ptr_r  <= rr_ptr_nxt;
-      rr_used_r <= rr_used_nxt;
+      rr_ptr_r   <= rr_ptr_nxt;
+      rr_again_r <= rr_again_nxt;
     end
   end
 
@@ -247,7 +262,9 @@ module csw_egress
   logic                        addr_load0;
   logic                        addr_load1;
 
-  assign launch_cells = CELL_CNT_W'((9'(launch_desc.dwords) + 9'd7) >> 3);
+  // Whole cells plus one for a partial last cell
+  assign launch_cells = CELL_CNT_W'(launch_desc.dwords[TLP_DW_W-1:3]) +
+                        CELL_CNT_W'(launch_desc.dwords[2:0] != '0);
 
   // Reader loading, from the pending slot first
   assign reader_free = (rd_left_r == '0) || ((rd_left_r == CELL_CNT_W'(1)) && rd_take);
@@ -370,7 +387,7 @@ module csw_egress
       tag_want_r[s]  <= tag_want_r[s-1];
     end
     tag_first_r[0] <= rd_first_r;
-    tag_want_r[0]  <= rd_take && (rd_left_r >= CELL_CNT_W'(3));
+    tag_want_r[0]  <= rd_take && ((rd_left_r[CELL_CNT_W-1:2] != '0) || (&rd_left_r[1:0]));
   end
 
   // ===========================================================================
