@@ -70,6 +70,10 @@ module csw_egress
   localparam int DWC_W      = 4;
   localparam int TLP_ENT_W  = CELL_W + SRC_W + 2 + TLP_DCRED_W;
 
+  if ((NUM_CLS != 3) || (CELL_DW != 8) || (DWC_W != 4)) begin : g_bad_class
+    $error("csw_egress: class order and enables assume three classes, eight dwords");
+  end
+
   if ((PORT_ID == 0) != WIDE) begin : g_bad_width
     $error("csw_egress: port 0 takes full cells per beat, ports 1 to 4 half cells");
   end
@@ -93,8 +97,9 @@ module csw_egress
     endcase
   endfunction
 
+  // Class order P, NP, CPL, then P again
   function automatic logic [1:0] class_after(input logic [1:0] cls);
-    return (cls == 2'(NUM_CLS - 1)) ? 2'd0 : cls + 2'd1;
+    return {cls[0], !(cls[1] || cls[0])};
   endfunction
 
   // Available credits at least those needed. The highest differing bit
@@ -110,12 +115,17 @@ module csw_egress
     return enough;
   endfunction
 
-  // Enables for the first n dwords
+  // Enables for the first n dwords, n from 1 to 8
   function automatic logic [CELL_DW-1:0] dword_mask(input logic [DWC_W-1:0] n);
     logic [CELL_DW-1:0] mask;
-    for (int d = 0; d < CELL_DW; d++) begin
-      mask[d] = (DWC_W'(d) < n);
-    end
+    mask[0] = 1'b1;
+    mask[1] = n[3] || n[2] || n[1];
+    mask[2] = n[3] || n[2] || (n[1] && n[0]);
+    mask[3] = n[3] || n[2];
+    mask[4] = n[3] || (n[2] && (n[1] || n[0]));
+    mask[5] = n[3] || (n[2] && n[1]);
+    mask[6] = n[3] || (n[2] && n[1] && n[0]);
+    mask[7] = n[3];
     return mask;
   endfunction
 
@@ -238,7 +248,6 @@ module csw_egress
   logic [1:0]                  addr_cnt_r;
 
   logic [RD_LAT-1:0]              tag_valid_r;
-  logic [RD_LAT-1:0]              tag_first_r;
   logic [RD_LAT-1:0]              tag_want_r;
 
   logic                        reader_free;
@@ -383,10 +392,8 @@ module csw_egress
 
   always_ff @(posedge i_clk) begin
     for (int s = RD_LAT - 1; s > 0; s--) begin
-      tag_first_r[s] <= tag_first_r[s-1];
       tag_want_r[s]  <= tag_want_r[s-1];
     end
-    tag_first_r[0] <= rd_first_r;
     tag_want_r[0]  <= rd_take && ((rd_left_r[CELL_CNT_W-1:2] != '0) || (&rd_left_r[1:0]));
   end
 
@@ -399,7 +406,6 @@ module csw_egress
   // ready input reaches.
   logic                                  cap_valid;
   logic [CELL_BITS-1:0]                  slot_data_r [SKID_CELLS];
-  logic                                  slot_first_r [SKID_CELLS];
   logic                                  slot_last_r [SKID_CELLS];
   logic [DWC_W-1:0]                      slot_dwc_r [SKID_CELLS];
   logic [SKID_PTR_W-1:0]                 slot_wr_r;
@@ -409,7 +415,7 @@ module csw_egress
 
   logic                                  from_slot;
   logic                                  head_avail;
-  logic                                  head_first;
+  logic                                  sop_next_r;
   logic                                  head_last;
   logic [DWC_W-1:0]                      head_dwc;
   logic [CELL_BITS-1:0]                  head_data;
@@ -438,7 +444,6 @@ module csw_egress
   assign cap_valid  = tag_valid_r[RD_LAT-1];
   assign from_slot  = (slot_count_r != '0);
   assign head_avail = from_slot || cap_valid;
-  assign head_first = from_slot ? slot_first_r[slot_rd_r] : tag_first_r[RD_LAT-1];
   assign head_last  = from_slot ? slot_last_r[slot_rd_r]  : i_rd_link.last;
   assign head_dwc   = from_slot ? slot_dwc_r[slot_rd_r]   : i_rd_link.dw_count;
   assign head_data  = slot_data_r[slot_rd_r];
@@ -471,7 +476,6 @@ module csw_egress
     always_ff @(posedge i_clk) begin
       if (slot_push && (slot_wr_r == SKID_PTR_W'(k))) begin
         slot_data_r[k]  <= i_rd_data;
-        slot_first_r[k] <= tag_first_r[RD_LAT-1];
         slot_last_r[k]  <= i_rd_link.last;
         slot_dwc_r[k]   <= i_rd_link.dw_count;
       end
@@ -482,7 +486,7 @@ module csw_egress
     assign cell_done = 1'b1;
     assign beat_data = from_slot ? head_data : i_rd_data;
     assign beat_dwen = dword_mask(head_dwc);
-    assign beat_sop  = head_first;
+    assign beat_sop  = sop_next_r;
     assign beat_eop  = head_last;
   end else begin : g_narrow
     localparam int HALF_BITS = CELL_BITS / 2;
@@ -502,7 +506,7 @@ module csw_egress
                                 : (short_cell ? head_dwc : HALF_DW);
     assign beat_mask  = dword_mask(beat_dwc);
     assign beat_dwen  = beat_mask[BEAT_DW-1:0];
-    assign beat_sop   = head_first && !upper_r;
+    assign beat_sop   = sop_next_r;
     assign beat_data  = !from_slot ? i_rd_data[HALF_BITS-1:0]
                       : (upper_r ? head_data[CELL_BITS-1:HALF_BITS] : head_data[HALF_BITS-1:0]);
 
@@ -527,6 +531,15 @@ module csw_egress
     a_upper_in_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       upper_r |-> from_slot);
 `endif
+  end
+
+  // Beats leave in TLP order, dropped ones included, so a start follows an end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sop_next_r <= 1'b1;
+    end else if (beat_load) begin
+      sop_next_r <= beat_eop;
+    end
   end
 
   // Output register, data loaded only with a beat
