@@ -490,22 +490,19 @@ module csw_egress
     assign beat_eop  = head_last;
   end else begin : g_narrow
     localparam int HALF_BITS = CELL_BITS / 2;
-    localparam logic [DWC_W-1:0] HALF_DW = DWC_W'(CELL_DW / 2);
+    localparam int HALF_DW   = CELL_DW / 2;
 
     logic               upper_r;
     logic               short_cell;
-    logic [DWC_W-1:0]   beat_dwc;
-    logic [CELL_DW-1:0] beat_mask;
+    logic [CELL_DW-1:0] cell_mask;
 
     // A last cell of at most four dwords goes out in one beat. The upper
     // half is pending only for the oldest skid cell.
-    assign short_cell = (head_dwc <= HALF_DW);
+    assign cell_mask  = dword_mask(head_dwc);
+    assign short_cell = !cell_mask[HALF_DW];
     assign cell_done  = upper_r || short_cell;
     assign beat_eop   = head_last && cell_done;
-    assign beat_dwc   = upper_r ? (head_dwc - HALF_DW)
-                                : (short_cell ? head_dwc : HALF_DW);
-    assign beat_mask  = dword_mask(beat_dwc);
-    assign beat_dwen  = beat_mask[BEAT_DW-1:0];
+    assign beat_dwen  = upper_r ? cell_mask[CELL_DW-1:BEAT_DW] : cell_mask[BEAT_DW-1:0];
     assign beat_sop   = sop_next_r;
     assign beat_data  = !from_slot ? i_rd_data[HALF_BITS-1:0]
                       : (upper_r ? head_data[CELL_BITS-1:HALF_BITS] : head_data[HALF_BITS-1:0]);
@@ -519,11 +516,8 @@ module csw_egress
     end
 
     // verilator lint_off UNUSEDSIGNAL
-    // Enables above the beat width are always clear on a narrow port, and the
-    // upper half of a returning cell always waits in a skid cell
-    logic [CELL_DW-BEAT_DW-1:0] mask_unused;
+    // The upper half of a returning cell always waits in a skid cell
     logic [HALF_BITS-1:0]       upper_unused;
-    assign mask_unused  = beat_mask[CELL_DW-1:BEAT_DW];
     assign upper_unused = i_rd_data[CELL_BITS-1:HALF_BITS];
     // verilator lint_on UNUSEDSIGNAL
 
