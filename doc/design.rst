@@ -268,7 +268,10 @@ reflected in ``o_tx_*_avail`` in cycle t+1.
 
 Each egress chooses among its three list heads by weighted round robin
 (posted 2, non-posted 1, completion 2 launches per turn), skipping a class
-whose head is not valid, not eligible, or lacks partner credits. A launch
+whose head is not valid, not eligible, or lacks partner credits. Weights are
+one or two, so one flop records that the class holding the turn has launched
+once. A TLP needs at most 32 data credits, so the data credit check compares
+the low six bits of the available count and treats any higher bit as enough. A launch
 dequeues the head, reports the credits consumed (``o_tx_cons_*``) and hands
 the TLP to the chain reader. Apart from the heads and the partner credits, the
 decision uses only flops of the egress (link-up, the pending slot and the TLP
@@ -293,7 +296,9 @@ the end marker and the dword enables.
 output register of one beat. A returning cell goes straight into it when no
 earlier cell waits and the register moves, and waits in a skid cell
 otherwise. Ports 1 to 4 send the lower half of a cell first, and a last cell
-of at most four dwords goes out in one beat. The output register moves when
+of at most four dwords goes out in one beat. The start flag is not stored with
+a cell: a beat loaded into the output register starts a TLP when the beat
+loaded before it ended one, which also holds for the beats of a dropped TLP. The output register moves when
 it is empty, when ``i_tx_ready`` is high, or while a cut TLP is drained, and
 ``i_tx_ready`` reaches nothing else.
 
@@ -319,6 +324,17 @@ TLP slots                        4              3
 One skid cell fewer would pace port 0 at two cells in three cycles and ports
 1 to 4 at one cell in three, both below the link rates (0.82 and 0.41 cells
 per cycle).
+
+No pacing from flops does better with less storage, counting the output
+register as storage too. A cell holds storage from its grant until the cycle
+after its last beat has been accepted, because ``i_tx_ready`` can stall every
+beat in between. On port 0 that is four cycles for one entry, so three
+entries of 256 bits allow at most 0.75 cells per cycle. On ports 1 to 4 a
+cell holds both halves for four cycles and its upper half for a fifth. With
+four halves of 128 bits a read then needs two free halves, which limits reads
+to two in every five cycles (0.40 cells per cycle). Five halves (two skid
+cells and the output register) and four entries on port 0 are therefore the
+least storage that meets the link rates.
 
 A head free takes the request port for one cycle, so a TLP sent at the full
 stream rate may be followed by one idle cycle. That is within the link rates
