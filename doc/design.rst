@@ -271,8 +271,8 @@ Each egress chooses among its three list heads by weighted round robin
 whose head is not valid, not eligible, or lacks partner credits. Weights are
 one or two, so one flop records that the class holding the turn has launched
 once. A TLP needs at most 32 data credits, so the data credit check compares
-the low six bits of the available count and treats any higher bit as enough. A launch
-dequeues the head, reports the credits consumed (``o_tx_cons_*``) and hands
+the low six bits of the available count and treats any higher bit as enough.
+A launch dequeues the head, reports the credits consumed (``o_tx_cons_*``) and hands
 the TLP to the chain reader. Apart from the heads and the partner credits, the
 decision uses only flops of the egress (link-up, the pending slot and the TLP
 slot count), so neither a port input nor the read grant reaches ``o_deq``.
@@ -298,9 +298,9 @@ earlier cell waits and the register moves, and waits in a skid cell
 otherwise. Ports 1 to 4 send the lower half of a cell first, and a last cell
 of at most four dwords goes out in one beat. The start flag is not stored with
 a cell: a beat loaded into the output register starts a TLP when the beat
-loaded before it ended one, which also holds for the beats of a dropped TLP. The output register moves when
-it is empty, when ``i_tx_ready`` is high, or while a cut TLP is drained, and
-``i_tx_ready`` reaches nothing else.
+loaded before it ended one, which also holds for the beats of a dropped TLP.
+The output register moves when it is empty, when ``i_tx_ready`` is high, or
+while a cut TLP is drained, and ``i_tx_ready`` reaches nothing else.
 
 Reads are paced from flops only. A cell counts from the cycle after its grant
 until its last beat has entered the output register, and a read is requested
