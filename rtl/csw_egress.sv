@@ -70,6 +70,10 @@ module csw_egress
   localparam int DWC_W      = 4;
   localparam int TLP_ENT_W  = CELL_W + SRC_W + 2 + TLP_DCRED_W;
 
+  if ((NUM_CLS != 3) || (CELL_DW != 8) || (DWC_W != 4)) begin : g_bad_class
+    $error("csw_egress: class order and enables assume three classes, eight dwords");
+  end
+
   if ((PORT_ID == 0) != WIDE) begin : g_bad_width
     $error("csw_egress: port 0 takes full cells per beat, ports 1 to 4 half cells");
   end
@@ -77,6 +81,11 @@ module csw_egress
   localparam logic [1:0] WEIGHT_P   = 2'd2;
   localparam logic [1:0] WEIGHT_NP  = 2'd1;
   localparam logic [1:0] WEIGHT_CPL = 2'd2;
+
+  if ((WEIGHT_P == 2'd0) || (WEIGHT_NP == 2'd0) || (WEIGHT_CPL == 2'd0) ||
+      (WEIGHT_P > 2'd2) || (WEIGHT_NP > 2'd2) || (WEIGHT_CPL > 2'd2)) begin : g_bad_weight
+    $error("csw_egress: class weights must be one or two");
+  end
 
   localparam logic [DWC_W-1:0] FULL_CELL = DWC_W'(CELL_DW);
 
@@ -88,16 +97,35 @@ module csw_egress
     endcase
   endfunction
 
+  // Class order P, NP, CPL, then P again
   function automatic logic [1:0] class_after(input logic [1:0] cls);
-    return (cls == 2'(NUM_CLS - 1)) ? 2'd0 : cls + 2'd1;
+    return {cls[0], !(cls[1] || cls[0])};
   endfunction
 
-  // Enables for the first n dwords
+  // Available credits at least those needed. The highest differing bit
+  // decides, written as a ripple of multiplexers because the adder form of
+  // the compare is three times larger.
+  function automatic logic credits_cover(input logic [TLP_DCRED_W-1:0] avail,
+                                         input logic [TLP_DCRED_W-1:0] need);
+    logic enough;
+    enough = 1'b1;
+    for (int b = 0; b < TLP_DCRED_W; b++) begin
+      enough = (avail[b] ^ need[b]) ? avail[b] : enough;
+    end
+    return enough;
+  endfunction
+
+  // Enables for the first n dwords, n from 1 to 8
   function automatic logic [CELL_DW-1:0] dword_mask(input logic [DWC_W-1:0] n);
     logic [CELL_DW-1:0] mask;
-    for (int d = 0; d < CELL_DW; d++) begin
-      mask[d] = (DWC_W'(d) < n);
-    end
+    mask[0] = 1'b1;
+    mask[1] = n[3] || n[2] || n[1];
+    mask[2] = n[3] || n[2] || (n[1] && n[0]);
+    mask[3] = n[3] || n[2];
+    mask[4] = n[3] || (n[2] && (n[1] || n[0]));
+    mask[5] = n[3] || (n[2] && n[1]);
+    mask[6] = n[3] || (n[2] && n[1] && n[0]);
+    mask[7] = n[3];
     return mask;
   endfunction
 
@@ -129,9 +157,9 @@ module csw_egress
   desc_t              launch_desc;
 
   logic [1:0]         rr_ptr_r;
-  logic [1:0]         rr_used_r;
+  logic               rr_again_r;
   logic [1:0]         rr_ptr_nxt;
-  logic [1:0]         rr_used_nxt;
+  logic               rr_again_nxt;
 
   logic               pend_valid_r;
   logic               tlp_room;
@@ -142,7 +170,7 @@ module csw_egress
       hdr_ok[c]    = i_tx_hdr_inf[c] || (i_tx_hdr_avail[c] != '0);
       data_ok[c]   = i_tx_data_inf[c] ||
                      (i_tx_data_avail[c][DCRED_W-1:TLP_DCRED_W] != '0) ||
-                     (i_tx_data_avail[c][TLP_DCRED_W-1:0] >= i_head_desc[c].tx_data);
+                     credits_cover(i_tx_data_avail[c][TLP_DCRED_W-1:0], i_head_desc[c].tx_data);
       cls_ready[c] = i_head_valid[c] && i_head_eligible[c] && hdr_ok[c] && data_ok[c];
     end
   end
@@ -171,30 +199,27 @@ module csw_egress
                      : (launch_cls == CLS_NP) ? i_head_desc[CLS_NP]
                                               : i_head_desc[CLS_CPL];
 
-  // Weighted turn, a class keeps the turn until it has used its weight
+  // Weighted turn, a class keeps the turn until it has used its weight.
+  // Weights are one or two, so one flop tells whether the turn is half used.
   always_comb begin
-    logic [1:0] used;
-    used        = ((launch_cls == rr_ptr_r) ? rr_used_r : 2'd0) + 2'd1;
-    rr_ptr_nxt  = rr_ptr_r;
-    rr_used_nxt = rr_used_r;
+    logic turn_done;
+    turn_done    = ((launch_cls == rr_ptr_r) && rr_again_r) ||
+                   (class_weight(launch_cls) == 2'd1);
+    rr_ptr_nxt   = rr_ptr_r;
+    rr_again_nxt = rr_again_r;
     if (launch) begin
-      if (used >= class_weight(launch_cls)) begin
-        rr_ptr_nxt  = class_after(launch_cls);
-        rr_used_nxt = '0;
-      end else begin
-        rr_ptr_nxt  = launch_cls;
-        rr_used_nxt = used;
-      end
+      rr_ptr_nxt   = turn_done ? class_after(launch_cls) : launch_cls;
+      rr_again_nxt = !turn_done;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rr_ptr_r  <= CLS_P;
-      rr_used_r <= '0;
+      rr_ptr_r   <= CLS_P;
+      rr_again_r <= 1'b0;
     end else begin
-      rr_ptr_r  <= rr_ptr_nxt;
-      rr_used_r <= rr_used_nxt;
+      rr_ptr_r   <= rr_ptr_nxt;
+      rr_again_r <= rr_again_nxt;
     end
   end
 
@@ -223,7 +248,6 @@ module csw_egress
   logic [1:0]                  addr_cnt_r;
 
   logic [RD_LAT-1:0]              tag_valid_r;
-  logic [RD_LAT-1:0]              tag_first_r;
   logic [RD_LAT-1:0]              tag_want_r;
 
   logic                        reader_free;
@@ -247,7 +271,9 @@ module csw_egress
   logic                        addr_load0;
   logic                        addr_load1;
 
-  assign launch_cells = CELL_CNT_W'((9'(launch_desc.dwords) + 9'd7) >> 3);
+  // Whole cells plus one for a partial last cell
+  assign launch_cells = CELL_CNT_W'(launch_desc.dwords[TLP_DW_W-1:3]) +
+                        CELL_CNT_W'(launch_desc.dwords[2:0] != '0);
 
   // Reader loading, from the pending slot first
   assign reader_free = (rd_left_r == '0) || ((rd_left_r == CELL_CNT_W'(1)) && rd_take);
@@ -366,11 +392,9 @@ module csw_egress
 
   always_ff @(posedge i_clk) begin
     for (int s = RD_LAT - 1; s > 0; s--) begin
-      tag_first_r[s] <= tag_first_r[s-1];
       tag_want_r[s]  <= tag_want_r[s-1];
     end
-    tag_first_r[0] <= rd_first_r;
-    tag_want_r[0]  <= rd_take && (rd_left_r >= CELL_CNT_W'(3));
+    tag_want_r[0]  <= rd_take && ((rd_left_r[CELL_CNT_W-1:2] != '0) || (&rd_left_r[1:0]));
   end
 
   // ===========================================================================
@@ -382,7 +406,6 @@ module csw_egress
   // ready input reaches.
   logic                                  cap_valid;
   logic [CELL_BITS-1:0]                  slot_data_r [SKID_CELLS];
-  logic                                  slot_first_r [SKID_CELLS];
   logic                                  slot_last_r [SKID_CELLS];
   logic [DWC_W-1:0]                      slot_dwc_r [SKID_CELLS];
   logic [SKID_PTR_W-1:0]                 slot_wr_r;
@@ -392,7 +415,7 @@ module csw_egress
 
   logic                                  from_slot;
   logic                                  head_avail;
-  logic                                  head_first;
+  logic                                  sop_next_r;
   logic                                  head_last;
   logic [DWC_W-1:0]                      head_dwc;
   logic [CELL_BITS-1:0]                  head_data;
@@ -421,7 +444,6 @@ module csw_egress
   assign cap_valid  = tag_valid_r[RD_LAT-1];
   assign from_slot  = (slot_count_r != '0);
   assign head_avail = from_slot || cap_valid;
-  assign head_first = from_slot ? slot_first_r[slot_rd_r] : tag_first_r[RD_LAT-1];
   assign head_last  = from_slot ? slot_last_r[slot_rd_r]  : i_rd_link.last;
   assign head_dwc   = from_slot ? slot_dwc_r[slot_rd_r]   : i_rd_link.dw_count;
   assign head_data  = slot_data_r[slot_rd_r];
@@ -454,7 +476,6 @@ module csw_egress
     always_ff @(posedge i_clk) begin
       if (slot_push && (slot_wr_r == SKID_PTR_W'(k))) begin
         slot_data_r[k]  <= i_rd_data;
-        slot_first_r[k] <= tag_first_r[RD_LAT-1];
         slot_last_r[k]  <= i_rd_link.last;
         slot_dwc_r[k]   <= i_rd_link.dw_count;
       end
@@ -465,27 +486,24 @@ module csw_egress
     assign cell_done = 1'b1;
     assign beat_data = from_slot ? head_data : i_rd_data;
     assign beat_dwen = dword_mask(head_dwc);
-    assign beat_sop  = head_first;
+    assign beat_sop  = sop_next_r;
     assign beat_eop  = head_last;
   end else begin : g_narrow
     localparam int HALF_BITS = CELL_BITS / 2;
-    localparam logic [DWC_W-1:0] HALF_DW = DWC_W'(CELL_DW / 2);
+    localparam int HALF_DW   = CELL_DW / 2;
 
     logic               upper_r;
     logic               short_cell;
-    logic [DWC_W-1:0]   beat_dwc;
-    logic [CELL_DW-1:0] beat_mask;
+    logic [CELL_DW-1:0] cell_mask;
 
     // A last cell of at most four dwords goes out in one beat. The upper
     // half is pending only for the oldest skid cell.
-    assign short_cell = (head_dwc <= HALF_DW);
+    assign cell_mask  = dword_mask(head_dwc);
+    assign short_cell = !cell_mask[HALF_DW];
     assign cell_done  = upper_r || short_cell;
     assign beat_eop   = head_last && cell_done;
-    assign beat_dwc   = upper_r ? (head_dwc - HALF_DW)
-                                : (short_cell ? head_dwc : HALF_DW);
-    assign beat_mask  = dword_mask(beat_dwc);
-    assign beat_dwen  = beat_mask[BEAT_DW-1:0];
-    assign beat_sop   = head_first && !upper_r;
+    assign beat_dwen  = upper_r ? cell_mask[CELL_DW-1:BEAT_DW] : cell_mask[BEAT_DW-1:0];
+    assign beat_sop   = sop_next_r;
     assign beat_data  = !from_slot ? i_rd_data[HALF_BITS-1:0]
                       : (upper_r ? head_data[CELL_BITS-1:HALF_BITS] : head_data[HALF_BITS-1:0]);
 
@@ -498,11 +516,8 @@ module csw_egress
     end
 
     // verilator lint_off UNUSEDSIGNAL
-    // Enables above the beat width are always clear on a narrow port, and the
-    // upper half of a returning cell always waits in a skid cell
-    logic [CELL_DW-BEAT_DW-1:0] mask_unused;
+    // The upper half of a returning cell always waits in a skid cell
     logic [HALF_BITS-1:0]       upper_unused;
-    assign mask_unused  = beat_mask[CELL_DW-1:BEAT_DW];
     assign upper_unused = i_rd_data[CELL_BITS-1:HALF_BITS];
     // verilator lint_on UNUSEDSIGNAL
 
@@ -510,6 +525,15 @@ module csw_egress
     a_upper_in_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       upper_r |-> from_slot);
 `endif
+  end
+
+  // Beats leave in TLP order, dropped ones included, so a start follows an end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sop_next_r <= 1'b1;
+    end else if (beat_load) begin
+      sop_next_r <= beat_eop;
+    end
   end
 
   // Output register, data loaded only with a beat
