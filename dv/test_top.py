@@ -40,7 +40,7 @@ MODULE_COST = {
     "test_posted":  60,
     "test_reset":   40,
     "test_dma_writes": 60,
-    "test_restructure": 120,
+    "test_restructure": 180,
 }
 
 # Small output files and -O1 keep the C++ build parallel and short, because the

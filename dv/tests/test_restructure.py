@@ -11,7 +11,8 @@ from model.harness import check_credits, expect_outcome, inject, read_limits
 from tb.bench import HOST_BASE, raw_bench, requester
 from tb.pcie import mem_read, mem_window, mem_write
 from tb.starve import Completer, CreditHold, Feeder, Pump, Requester, WriteStream, tap_rx
-from tb.stream import CLS_NP, CLS_P
+from tb.env import DN_RATE
+from tb.stream import CLS_NP, CLS_P, FRAMING_BYTES
 
 # -----------------------------------------------------------------------------
 # Settings
@@ -36,6 +37,13 @@ PAIR_DROP_EVERY  = 16
 PAIR_BYTES       = 256
 PAIR_BACKLOG     = 8
 POSTED_HEADERS   = 29                            # port 0 posted window
+POSTED_DATA      = 464
+
+# Paired ports at a share of their link rate
+PAIR_OFFER_SHARE = 0.95
+PAIR_RATE_SHARE  = 0.95                          # delivered over offered
+PAIR_WARMUP      = 3_000                         # a dozen credit loops
+CLOCK_HZ         = 600e6
 
 # AR-04
 CUT_ROUNDS_MAX   = 60
@@ -165,35 +173,61 @@ async def test_ar01_starved_list_past_recycle(dut):
 
 
 # -----------------------------------------------------------------------------
-# AR-03: two posted returns to port 0 in one cycle
+# AR-03 and paired ports: posted returns to port 0 and downstream link rates
 # -----------------------------------------------------------------------------
-async def paired_returns(dut, env, name: str, cycles: int, drop_every: int = 0):
-    """Equal writes from port 0 to ports 1 and 2 at the upstream rate, optionally with unroutable ones mixed in."""
+async def paired_returns(dut, env, name: str, cycles: int, drop_every: int = 0, ports=(1, 2),
+                         share: float | None = None, rate_target: bool = False) -> dict:
+    """Equal writes from port 0 to two downstream ports, optionally with unroutable ones mixed in.
+
+    Without a share the writes are offered at the upstream rate. With a share,
+    each port is offered that share of its link's byte rate, one write to each
+    port per period, and each port's delivered rate is measured after a
+    warm-up. The figures are returned, and the return checks are asserted.
+    """
     source = env.ports[0].source
-    ends = {1: [], 2: []}
-    accepts = {1: [], 2: []}
-    for port in (1, 2):
+    ends = {port: [] for port in ports}
+    firsts = {port: [] for port in ports}
+    accepts = {port: [] for port in ports}
+    for port in ports:
         sink = env.ports[port].sink
         earlier = sink.on_tlp
 
         def chained(tlp, port=port, earlier=earlier):
             earlier(tlp)
             ends[port].append(tlp.last_beat)
+            firsts[port].append((tlp.first_valid, tlp.first_beat))
         sink.on_tlp = chained
 
-    # Posted headers returned to port 0, as the model releases them and as the core's limit shows them
+    # Cycles inside a TLP in which the link was ready and the core had no beat
+    bubbles = {port: 0 for port in ports}
+    for port in ports:
+        sink = env.ports[port].sink
+        original = sink.sample
+
+        def sample(cycle, link_up, in_reset=False, sink=sink, port=port, original=original):
+            if sink.parts is not None and sink.ready_now and not sink.valid.read():
+                bubbles[port] += 1
+            original(cycle, link_up, in_reset)
+        sink.sample = sample
+
+    # Posted credits returned to port 0, as the model releases them and as the core's limit shows them
     expected_returns = []
+    expected_data = 0
     seen_returns = []
+    seen_data = 0
     model = env.model
     release = model._release
 
     def counted_release(credit):
+        nonlocal expected_data
         release(credit)
         if credit[0] == 0 and credit[1] == CLS_P:
             expected_returns.extend([env.cycle] * credit[2])
+            expected_data += credit[3]
     model._release = counted_release
-    limit_probe = env.ports[0].link.limits[CLS_P][0]
+    limit_probe, data_probe = env.ports[0].link.limits[CLS_P]
     last_limit = limit_probe.read()
+    last_data = data_probe.read()
     partner_view = env.ports[0].link.core_view[CLS_P]
     last_view = partner_view.hdr_limit
     heard = []
@@ -202,10 +236,13 @@ async def paired_returns(dut, env, name: str, cycles: int, drop_every: int = 0):
     # Returns in the core's limit, and in the limit the partner has heard of by UpdateFC
     class LimitWatch:
         def tick(self, cycle: int):
-            nonlocal last_limit, last_view
+            nonlocal last_limit, last_data, last_view, seen_data
             limit = limit_probe.read()
             seen_returns.extend([cycle] * ((limit - last_limit) % 256))
             last_limit = limit
+            data = data_probe.read()
+            seen_data += (data - last_data) % 4096
+            last_data = data
             heard.extend([cycle] * ((partner_view.hdr_limit - last_view) % 256))
             last_view = partner_view.hdr_limit
     Pump(env).add(LimitWatch())
@@ -214,24 +251,39 @@ async def paired_returns(dut, env, name: str, cycles: int, drop_every: int = 0):
     order = []
     issued = 0
 
-    def top_up():
+    def send_one():
         nonlocal issued
-        while len(source.queue) < PAIR_BACKLOG:
-            data = payload(issued, PAIR_BYTES)
-            tag = issued & 0xFF
-            if drop_every and issued % drop_every == drop_every - 1:
-                env.send(0, mem_write(HOST_BASE + (issued * PAIR_BYTES) % HOST_SPAN, data, requester(0), tag=tag),
-                         on_accept=lambda offer: starts.append(offer.start))
-                issued += 1
-                continue
-            if not order:
-                order.extend(random.choice(((1, 2), (2, 1))))
-            port = order.pop(0)
-            address = mem_window(port)[0] + (issued * PAIR_BYTES) % 0x8_0000
-            env.send(0, mem_write(address, data, requester(0), tag=tag),
-                     on_accept=lambda offer, port=port: (accepts[port].append(offer.accepted),
-                                                         starts.append(offer.start)))
+        data = payload(issued, PAIR_BYTES)
+        tag = issued & 0xFF
+        if drop_every and issued % drop_every == drop_every - 1:
+            env.send(0, mem_write(HOST_BASE + (issued * PAIR_BYTES) % HOST_SPAN, data, requester(0), tag=tag),
+                     on_accept=lambda offer: starts.append(offer.start))
             issued += 1
+            return
+        if not order:
+            order.extend(random.choice((tuple(ports), tuple(reversed(ports)))))
+        port = order.pop(0)
+        address = mem_window(port)[0] + (issued * PAIR_BYTES) % 0x8_0000
+        env.send(0, mem_write(address, data, requester(0), tag=tag),
+                 on_accept=lambda offer, port=port: (accepts[port].append(offer.accepted),
+                                                     starts.append(offer.start)))
+        issued += 1
+
+    # Paced offer: one write to each port per period, queued at once
+    wire_bytes = len(mem_write(mem_window(ports[0])[0], payload(0, PAIR_BYTES))) + FRAMING_BYTES
+    period = wire_bytes / (share * DN_RATE) if share else 0.0
+    offer_due = float(env.cycle)
+
+    def top_up():
+        nonlocal offer_due
+        if not share:
+            while len(source.queue) < PAIR_BACKLOG:
+                send_one()
+            return
+        while env.cycle >= offer_due:
+            for _ in ports:
+                send_one()
+            offer_due += period
 
     top_up()
     start_cycle = env.cycle
@@ -240,23 +292,47 @@ async def paired_returns(dut, env, name: str, cycles: int, drop_every: int = 0):
     start_tlps = source.accepted_tlps
     stall_cycles = []
     deepest = 0
+    delivered = {}
     while env.cycle - start_cycle < cycles:
+        if share and not delivered and env.cycle - start_cycle >= PAIR_WARMUP:
+            delivered = {port: (env.cycle, env.ports[port].sink.sent_tlps, env.ports[port].sink.sent_bytes)
+                         for port in ports}
         top_up()
         stalled = source.credit_stalls
         await env.cycles(1)
         if source.credit_stalls != stalled:
             stall_cycles.append(env.cycle)
-        deepest = max(deepest, len(env.model.pending[1]) + len(env.model.pending[2]))
+        deepest = max(deepest, sum(len(env.model.pending[port]) for port in ports))
     stalls = source.credit_stalls - start_stalls
     ready_low = source.ready_stalls - start_ready
     tlps = source.accepted_tlps - start_tlps
+    backlog = len(source.queue)
     source.queue.clear()
-    together = len(set(ends[1]) & set(ends[2]))
-    adjacent = sum(1 for cycle in set(ends[1]) if cycle + 1 in ends[2] or cycle - 1 in ends[2])
+    together = len(set(ends[ports[0]]) & set(ends[ports[1]]))
+    adjacent = sum(1 for cycle in set(ends[ports[0]]) if cycle + 1 in ends[ports[1]] or cycle - 1 in ends[ports[1]])
     dropped = env.model.counters["ur_posted"][0]
+
+    # Delivered wire bytes of each port over the window, against what was offered
+    rates = {}
+    for port, (cycle, sent_tlps, sent_bytes) in delivered.items():
+        sink = env.ports[port].sink
+        window_cycles = env.cycle - cycle
+        wire = sink.sent_bytes - sent_bytes + (sink.sent_tlps - sent_tlps) * FRAMING_BYTES
+        rates[port] = dict(cycles=window_cycles, tlps=sink.sent_tlps - sent_tlps,
+                           delivered=wire / (window_cycles * share * DN_RATE),
+                           link_share=wire / (window_cycles * DN_RATE),
+                           gbps=wire * 8 * CLOCK_HZ / window_cycles / 1e9)
+        verdict = "PASS" if rates[port]["delivered"] >= PAIR_RATE_SHARE else "FAIL"
+        label = "TARGET " if rate_target else "rate "
+        dut._log.info(f"{label}{name}_port{port} share={rates[port]['delivered']:.4f} limit={PAIR_RATE_SHARE} "
+                      f"{verdict} offered={share:.2f} link_share={rates[port]['link_share']:.4f} "
+                      f"gbps={rates[port]['gbps']:.1f} tlps={rates[port]['tlps']} cycles={window_cycles}")
     verdict = "PASS" if stalls == 0 else "FAIL"
-    dut._log.info(f"TARGET {name} cycles={stalls} limit=0 {verdict} tlps={tlps} dropped={dropped} "
-                  f"same_cycle_ends={together} adjacent_ends={adjacent} rx_ready_low_cycles={ready_low}")
+    pair_name = "".join(str(port) for port in ports)
+    stall_name = name if not share else f"{name}_ports{pair_name}_posted_stall"
+    dut._log.info(f"TARGET {stall_name} cycles={stalls} limit=0 {verdict} tlps={tlps} dropped={dropped} "
+                  f"same_cycle_ends={together} adjacent_ends={adjacent} rx_ready_low_cycles={ready_low} "
+                  f"unsent_at_end={backlog}")
 
     await env.drain(limit=30_000)
     await env.cycles(300)
@@ -269,12 +345,26 @@ async def paired_returns(dut, env, name: str, cycles: int, drop_every: int = 0):
     limit_hdr, limit_data = read_limits(env, 0)[CLS_P]
     used_hdr, used_data = env.model.consumed[0][CLS_P]
     window = ((limit_hdr - used_hdr) % 256, (limit_data - used_data) % 4096)
-    transit = [end - accept for port in (1, 2) for accept, end in zip(accepts[port], ends[port])]
+    transit = [end - accept for port in ports for accept, end in zip(accepts[port], ends[port])]
+
+    # Egress timing: beats of one TLP, and idle cycles before the next one when it was already stored
+    timing = []
+    for port in ports:
+        spans = [end - first[1] + 1 for first, end in zip(firsts[port], ends[port])]
+        gaps = [firsts[port][index + 1][0] - ends[port][index] - 1 for index in range(len(ends[port]) - 1)
+                if index + 1 < len(accepts[port]) and accepts[port][index + 1] < ends[port][index]]
+        timing.append(f"port {port} {bubbles[port]} cycles without a beat inside a TLP while the link was "
+                      f"ready ({bubbles[port] / max(1, len(spans)):.2f} per TLP), first to last beat mean "
+                      f"{sum(spans) / max(1, len(spans)):.1f} max {max(spans, default=0)} cycles, "
+                      f"idle before a stored next TLP mean "
+                      f"{sum(gaps) / max(1, len(gaps)):.1f} max {max(gaps, default=0)} cycles over {len(gaps)}")
+    dut._log.info(f"{name}: " + "; ".join(timing))
     dut._log.info(f"{name}: stall cycles after the start {[cycle - start_cycle for cycle in stall_cycles]}, "
-                  f"at most {deepest} writes queued for ports 1 and 2, last ingress beat to last egress beat "
-                  f"mean {sum(transit) / max(1, len(transit)):.1f} max {max(transit, default=0)} cycles, "
-                  f"port 0 posted window {window[0]}/{window[1]} after the drain, posted header returns "
-                  f"{len(seen_returns)} seen of {len(expected_returns)} released by the model, lag mean "
+                  f"at most {deepest} writes queued for ports {ports[0]} and {ports[1]}, last ingress beat to "
+                  f"last egress beat mean {sum(transit) / max(1, len(transit)):.1f} max {max(transit, default=0)} "
+                  f"cycles, port 0 posted window {window[0]}/{window[1]} after the drain, posted header returns "
+                  f"{len(seen_returns)} seen of {len(expected_returns)} released by the model, data credits "
+                  f"{seen_data} seen of {expected_data}, lag mean "
                   f"{sum(lags) / max(1, len(lags)):.1f} max {max(lags, default=0)} cycles, UpdateFC wait mean "
                   f"{sum(waits) / max(1, len(waits)):.1f} max {max(waits, default=0)} cycles, partner's loop from "
                   f"a write's first beat to its header heard back mean {sum(loops) / max(1, len(loops)):.1f} "
@@ -286,23 +376,73 @@ async def paired_returns(dut, env, name: str, cycles: int, drop_every: int = 0):
     assert len(seen_returns) == len(expected_returns) + growth, (
         f"port 0's posted limit rose by {len(seen_returns)} headers for {len(expected_returns)} returned "
         f"and {growth} grown")
-    assert together > POSTED_HEADERS, (f"ports 1 and 2 ended a write in the same cycle only {together} times, "
-                                       f"fewer than the {POSTED_HEADERS} posted headers of port 0")
-    assert stalls == 0, f"port 0 partner lacked posted credits in {stalls} cycles"
+    assert seen_data == expected_data + (window[1] - POSTED_DATA) % 4096, (
+        f"port 0's posted data limit rose by {seen_data} credits for {expected_data} returned and a window "
+        f"of {window[1]} against {POSTED_DATA} at link-up")
+    return dict(stalls=stalls, tlps=tlps, together=together, adjacent=adjacent, rates=rates, window=window,
+                stall_cycles=stall_cycles, deepest=deepest)
+
+
+def check_paired(figures: dict, ports, together_min: int | None = POSTED_HEADERS, rates: bool = False):
+    problems = []
+    if together_min is not None and figures["together"] <= together_min:
+        problems.append(f"ports {ports[0]} and {ports[1]} ended a write in the same cycle only "
+                        f"{figures['together']} times, not more than the {together_min} posted headers of port 0")
+    for port, rate in figures["rates"].items():
+        if rates and rate["delivered"] < PAIR_RATE_SHARE:
+            problems.append(f"port {port} delivered {rate['delivered']:.1%} of its offered rate "
+                            f"({rate['gbps']:.1f} Gb/s, {rate['link_share']:.1%} of its link), limit "
+                            f"{PAIR_RATE_SHARE:.0%}")
+    if figures["stalls"]:
+        first = figures["stall_cycles"][0] if figures["stall_cycles"] else -1
+        problems.append(f"port 0 partner lacked posted credits in {figures['stalls']} cycles (first in cycle "
+                        f"{first}), with at most {figures['deepest']} writes queued for ports "
+                        f"{ports[0]} and {ports[1]}")
+    assert not problems, "; ".join(problems)
 
 
 @cocotb.test()
 async def test_ar03_paired_returns(dut):
     """Equal writes from port 0 to ports 1 and 2 at the upstream rate, ending together often."""
     env = await raw_bench(dut, watchdog=PAIR_WINDOW + 60_000)
-    await paired_returns(dut, env, "ar03_posted_stall", PAIR_WINDOW)
+    figures = await paired_returns(dut, env, "ar03_posted_stall", PAIR_WINDOW)
+    check_paired(figures, (1, 2))
 
 
 @cocotb.test()
 async def test_ar03_paired_returns_with_drops(dut):
     """As above with every sixteenth write unroutable, so the ingress returns credits to port 0 as well."""
     env = await raw_bench(dut, watchdog=PAIR_WINDOW + 60_000)
-    await paired_returns(dut, env, "ar03_posted_stall_with_drops", PAIR_WINDOW, drop_every=PAIR_DROP_EVERY)
+    figures = await paired_returns(dut, env, "ar03_posted_stall_with_drops", PAIR_WINDOW,
+                                   drop_every=PAIR_DROP_EVERY)
+    check_paired(figures, (1, 2))
+
+
+@cocotb.test()
+async def test_ar03_returns_across_pairs(dut):
+    """Equal writes from port 0 to ports 1 and 3 at 95% of each link, which end in the same cycle."""
+    env = await raw_bench(dut, watchdog=PAIR_WINDOW + 60_000)
+    figures = await paired_returns(dut, env, "ar03_across_pairs", PAIR_WINDOW, ports=(1, 3),
+                                   share=PAIR_OFFER_SHARE)
+    check_paired(figures, (1, 3))
+
+
+@cocotb.test()
+async def test_pair_link_rate(dut):
+    """Writes from port 0 to ports 1 and 2 at 95% of each link, which one bank slot pair must carry."""
+    env = await raw_bench(dut, watchdog=PAIR_WINDOW + 60_000)
+    figures = await paired_returns(dut, env, "pair_link_rate", PAIR_WINDOW, ports=(1, 2), share=PAIR_OFFER_SHARE,
+                                   rate_target=True)
+    check_paired(figures, (1, 2), together_min=None, rates=True)
+
+
+@cocotb.test()
+async def test_pair_link_rate_ports34(dut):
+    """As above for the pair of ports 3 and 4."""
+    env = await raw_bench(dut, watchdog=PAIR_WINDOW + 60_000)
+    figures = await paired_returns(dut, env, "pair_link_rate", PAIR_WINDOW, ports=(3, 4), share=PAIR_OFFER_SHARE,
+                                   rate_target=True)
+    check_paired(figures, (3, 4), together_min=None, rates=True)
 
 
 # -----------------------------------------------------------------------------
