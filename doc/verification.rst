@@ -98,10 +98,11 @@ Module                   Contents
                          upstream link
 ``test_restructure``     Port 2's posted credits held while more than the whole store is
                          recycled, then released. Writes from port 0 to ports 1 and 2
-                         ending in the same cycle. Writes cut by link-down after 2 to 4
-                         cells and payloads shorter than their Length, on every
-                         downstream port. Idle latency of the peer, read and completion
-                         paths
+                         ending in the same cycle, and to ports 1 and 3 at 95% of each
+                         link. Writes from port 0 to each pair of downstream ports at
+                         95% of each link. Writes cut by link-down after 2 to 4 cells and
+                         payloads shorter than their Length, on every downstream port.
+                         Idle latency of the peer, read and completion paths
 ======================== ===============================================================
 
 4. Targets
@@ -131,6 +132,14 @@ Test                                     Figure                                 
                                          ready but no posted credit, in 30,000 cycles
 ``test_ar03_paired_returns_with_drops``  The same with every sixteenth write          0
                                          unroutable
+``test_ar03_returns_across_pairs``       Cycles in which port 0's partner had a write 0
+                                         ready but no posted credit, writes to ports
+                                         1 and 3 at 95% of each link
+``test_pair_link_rate``                  Rate delivered on port 1 and on port 2,      95%
+                                         share of the rate offered (95% of each link)
+``test_pair_link_rate``                  Cycles in which port 0's partner had a write 0
+                                         ready but no posted credit, same run
+``test_pair_link_rate_ports34``          The same two figures for ports 3 and 4       95%, 0
 ``test_idle_latency_more_paths``         Idle latency of every path it measures       10 cycles
 ======================================== ============================================ =========
 
@@ -154,12 +163,14 @@ AR-02 ``test_target_idle_latency``,            One-beat and many-beat TLPs of ev
       ``test_idle_latency_more_paths``         downstream, upstream and peer to peer, paired
                                                and unpaired ports, at most 10 cycles
 AR-03 ``test_ar03_paired_returns``,            256-byte writes from port 0 at 126 Gb/s to
-      ``test_ar03_paired_returns_with_drops``  ports 1 and 2 in pairs of random order, more
-                                               than 29 same-cycle ends, and the same with
+      ``test_ar03_returns_across_pairs``,      ports 1 and 2 in pairs of random order, more
+      ``test_ar03_paired_returns_with_drops``  than 29 same-cycle ends, and the same with
                                                unroutable writes dropped at the ingress.
-                                               Every return seen once in port 0's limit, no
-                                               posted credit stall of port 0, and port 0's
-                                               window whole
+                                               The same to ports 1 and 3, which sit in
+                                               different pairs, at 95% of each link. Every
+                                               header and data credit seen once in port 0's
+                                               limit, no posted credit stall of port 0, and
+                                               port 0's window whole
 AR-04 ``test_ar04_cut_and_short_tlps``         512-byte writes cut by link-down after 4 to 8
                                                beats, and writes whose payload stops short of
                                                a Length of 128 dwords on the same port and on
@@ -167,6 +178,12 @@ AR-04 ``test_ar04_cut_and_short_tlps``         512-byte writes cut by link-down 
                                                these TLPs have taken more than 1,024 cells.
                                                InitFC after each link-up, content and windows
                                                checked
+AR-05 ``test_pair_link_rate``,                 256-byte writes from port 0 to the two ports
+      ``test_pair_link_rate_ports34``          of one pair, each offered 95% of its link for
+                                               30,000 cycles. Each port delivers at least
+                                               95% of its offered rate over cycles 3,000 to
+                                               30,000, port 0 never stalls for posted
+                                               credits, returns checked as for AR-03
 ===== ======================================== ==============================================
 
 6. Mutants
