@@ -247,7 +247,9 @@ async def paired_returns(dut, env, name: str, cycles: int, drop_every: int = 0, 
             last_view = partner_view.hdr_limit
     Pump(env).add(LimitWatch())
 
-    # Each pair goes to both ports in a random order, so the two egress phases wander
+    # Each pair goes to both ports in a random order, so the two egress phases wander. Paced runs draw
+    # from their own generator so that their stimulus does not depend on the tests run before them.
+    draw = random.Random(f"{cocotb.RANDOM_SEED}:{name}:{ports}") if share else random
     order = []
     issued = 0
 
@@ -261,7 +263,7 @@ async def paired_returns(dut, env, name: str, cycles: int, drop_every: int = 0, 
             issued += 1
             return
         if not order:
-            order.extend(random.choice((tuple(ports), tuple(reversed(ports)))))
+            order.extend(draw.choice((tuple(ports), tuple(reversed(ports)))))
         port = order.pop(0)
         address = mem_window(port)[0] + (issued * PAIR_BYTES) % 0x8_0000
         env.send(0, mem_write(address, data, requester(0), tag=tag),
