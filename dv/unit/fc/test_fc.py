@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from unit_run import run_unit  # noqa: E402
 
-FILES = ["csw_pkg.sv", "csw_rr_arb.sv", "csw_fc_pool.sv", "csw_fc_update.sv",
+FILES = ["csw_pkg.sv", "csw_fc_pool.sv", "csw_fc_update.sv",
          "csw_fc_partner.sv", "csw_fc.sv"]
 
 
