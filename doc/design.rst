@@ -21,7 +21,7 @@ Unit            Instances Job
 =============== ========= ======================================================
 ``csw_ingress`` 5         Receive pipeline, header parse, malformed checks,
                           routing, cell writing, decision and enqueue
-``csw_store``   1         Cell and link RAM banks, free map, preallocation,
+``csw_store``   1         Cell and link RAM banks, free lists, preallocation,
                           bank scheduling, chain discard
 ``csw_queue``   1         Fifteen ordering lists, descriptor RAM, posted stamps
 ``csw_fc``      1         Credit windows and accounting, UpdateFC scheduling,
@@ -85,10 +85,8 @@ at most one cell per cycle.
 
 The egress reads the head cell with ``RD_READ`` and every other cell with
 ``RD_READ_FREE``. The head cell stays owned until the TLP's last beat has been
-accepted and is then freed with ``RD_FREE``. The head free waits in a
-two-entry queue and goes ahead of the egress's reads. The descriptor's credits
-are returned (``o_ret_*``) in the cycle after the head free is granted. While
-the queue is full the egress launches no TLP and holds back any end beat.
+accepted and is then freed with ``RD_FREE``, ahead of the egress's reads
+(section 6.4).
 
 2.2 Bank Slots
 --------------
