@@ -172,44 +172,43 @@ the store: the entry of a queued TLP's head cell holds the descriptor queued
 behind it. An enqueue behind a non-empty list is one RAM write, at the entry of
 the tail cell, and a dequeue is one RAM read, at the entry of the head cell.
 
-One enqueue is chosen per cycle for the whole queue, and one descriptor per
-cycle loads a head, either that enqueue or a next head read from the RAM. The
-posted-count multiplexers and the tail lookup are shared in the same way.
-Every decision starts from registered state or from the enqueue inputs. A
-dequeue (``i_deq``) only gates register loads, so the egress's launch decision
-is followed by no queue logic in the same cycle.
+One enqueue is taken per cycle for the whole queue. A taken enqueue that
+finds its list empty loads the head flops in the same cycle, and everything
+that needs the posted counts (the stamp, the eligibility and the RAM write
+behind a non-empty list) is done one cycle later by the stamp stage, from
+registered state. The posted-count multiplexers are used by the stamp stage
+alone. A dequeue (``i_deq``) only gates register loads, so the egress's launch
+decision is followed by no queue logic in the same cycle.
 
 4.2 Enqueue
 -----------
 
-The six enqueuers are served by round robin, at most one per cycle.
-``o_enq_ready`` is high for the chosen enqueuer when its enqueue is taken, so
-ready depends on valid, and an enqueuer holds its request stable until ready.
-A chosen enqueuer that is not taken stays chosen, and an enqueuer waiting is
-taken before any other enqueuer is taken twice. The order of the TLPs of each
-enqueuer, and the order between enqueuers, is the order in which they are
-taken.
+The six enqueuers are served by round robin, at most one per cycle. Whether
+the queue takes an enqueue in a cycle is decided from registered state only,
+and ``o_enq_ready`` is that decision gated by the round-robin choice among the
+valid enqueuers, so the only path from ``i_enq_valid`` to ``o_enq_ready`` is the
+six-way choice. A chosen enqueuer that is not taken stays chosen, and an
+enqueuer waiting is taken before any other enqueuer is taken twice.
 
-A taken enqueue is applied in the same cycle. Every descriptor takes
-``P_enq`` of its port and source as its stamp, and a posted one then advances
-``P_enq``. An enqueue to a list that is empty after this cycle's dequeue loads
-the head flops, so the head is valid in the next cycle. Any other enqueue
-writes the tail's RAM entry. An enqueue to a list whose only descriptor is
-dequeued in that cycle does both.
+In the cycle it is taken, an enqueue to a list that is empty after this
+cycle's dequeue loads the head flops without a stamp, so the head is valid in
+the next cycle. Any other enqueue moves the tail and registers its descriptor
+and the old tail cell for the RAM write. In the cycle after, the stamp stage
+takes ``P_enq`` of the port and source as the stamp, advances ``P_enq`` for a
+posted TLP, writes the stamp into the head flops or into the RAM write, and
+sets the head's eligibility. A posted head is eligible without a stamp, so
+the idle path is unchanged. A request or completion loaded by an enqueue is
+eligible one cycle later than its head is valid.
 
 An enqueue is not taken in the following cycles:
 
-* a cycle in which a next-head read is in flight, because the read uses the
-  posted-count multiplexers and the tail lookup,
-* a cycle in which a read head is loaded, for an enqueue to an empty list or
-  to a list holding one descriptor,
-* a cycle in which its RAM write waits for a read of the same bank
-  (section 4.3).
+* a cycle in which a read head is loaded, because that load holds the head
+  path and the stamp stage,
+* a cycle in which the pending RAM write still waits (section 4.3),
+* the cycle after a read gave way to a RAM write of its bank.
 
-The enqueue rate is therefore one TLP per cycle for the queue as a whole while
-no next head is read, and each next-head read takes one or two enqueue
-cycles. In the cycle after an enqueue has waited for a read, no read is
-issued, so enqueues keep at least every second cycle while reads are waiting.
+Each next-head read therefore costs one enqueue cycle, and enqueues keep at
+least every second cycle while reads are waiting.
 
 4.3 Dequeue and Next Head
 -------------------------
@@ -218,22 +217,22 @@ A dequeue clears the head's valid flag. A list holds one descriptor when its
 head cell equals its tail cell, and a dequeue then empties it. Otherwise the
 dequeue registers a read request for the list. One request per cycle is read,
 by round robin over the fifteen lists. The old head stays in the flops as the
-read address until the next head is loaded. In the cycle the data leaves the
-macro its posted counts are selected, and both are registered and loaded into
-the head in the cycle after, so the next head is valid four cycles after the
-dequeue when no other read is ahead of it. One list therefore launches at
-most every fourth cycle, except through the bypass. Under load a read waits
-for at most one round of the other lists, and for every second cycle while
-enqueues are waiting.
+read address until the next head is loaded. The macro output is registered,
+the head is loaded in the cycle after, and the stamp stage sets its
+eligibility one cycle later. The next head is therefore valid four cycles
+after the dequeue, and a request or completion head is eligible five cycles
+after, when no other read is ahead of it. A posted list launches at most
+every fourth cycle, and the other lists every fifth, except through the
+bypass. Reads skip a cycle after an enqueue waited for a read head.
 
-A read and a write of the same bank in one cycle are not possible, because the
-macros have one port. The read gives way and is retried. A cell can be freed
-after its TLP has been dequeued and reused for a new TLP while the read of its
-entry is still waiting, so the new TLP's successor could overwrite that entry.
-A RAM write therefore waits for every read of the same bank that was pending
-when its enqueue was first chosen. A read requested later cannot name the
-written entry, because its cell is freed after the dequeue and can reach a
-tail only through an enqueue taken after the waiting one.
+The macros have one port. A read gives way to a RAM write of its bank in the
+same cycle, and the enqueues then skip one cycle so the read is issued next.
+A cell can be freed after its TLP has been dequeued and reused for a new TLP
+while the read of its entry is still waiting, so the new TLP's successor could
+overwrite that entry. A RAM write therefore waits for a read of its own entry
+that was pending when it was stamped. A read of the same entry requested
+later waits for the write, because it belongs to the old tail after it has
+become a head and left, and must return the written descriptor.
 
 4.4 Posted Stamps and Eligibility
 ---------------------------------
@@ -251,17 +250,22 @@ always eligible. A test for equality of ``P_deq`` and the stamp alone is
 wrong, because ``P_deq`` moves past the stamp while the head waits for
 credits.
 
-The condition is evaluated once for each head, from the counts selected when
-its descriptor is stamped or read, and a posted TLP of the same source leaving
-before the head is loaded is seen through its stamp. While the head waits, it
-becomes eligible in the cycle after the departure that brings ``P_deq`` of its
-source and port to its own stamp. That is the only step at which the
-condition can turn true, because ``P_deq`` advances by one per departure and
-enqueues move both sides of the condition together. Eligibility is
-registered with the head, so ``o_head_eligible`` is valid in the cycle the head is valid and follows a
-posted departure in cycle t in cycle t+1. A head once eligible stays eligible,
-which also covers a request held back by its own credits while more than 2^11
-posted TLPs pass it.
+The stamp stage evaluates the condition once for each head, in the cycle
+after the head is loaded, including a posted departure of that cycle. For an
+enqueue the stamp is ``P_enq`` itself, so the condition reduces to ``P_deq``
+equal to the stamp. While the head waits, it becomes eligible in the cycle
+after the departure that brings ``P_deq`` of its source and port to its own
+stamp. That is the only step at which the condition can turn true, because
+``P_deq`` advances by one per departure and enqueues move both sides of the
+condition together. A head once eligible stays eligible, which also covers a
+request held back by its own credits while more than 2^11 posted TLPs pass
+it.
+
+A posted head loaded by an enqueue can leave in its first cycle, before its
+stamp is in the flops. Its departure then takes the stamp from the stamp
+stage, which equals ``P_deq`` because its list was empty, and it reaches no
+waiting head. The stamp field of ``o_head_desc`` is valid from the second
+cycle of a head.
 
 4.5 Timing
 ----------
@@ -273,8 +277,10 @@ table, for a queue with no other enqueue or read in progress.
 Event in cycle t                                 Result
 ================================================ =============================
 Enqueue taken, list empty after the dequeue of t Head valid in t+1, eligible
-                                                 if reached
-Dequeue, list holds more than one descriptor     Next head valid in t+4
+                                                 in t+1 if posted, else in
+                                                 t+2 if reached
+Dequeue, list holds more than one descriptor     Next head valid in t+4,
+                                                 eligible in t+5 if reached
 Dequeue of a posted head                         Waiting heads of its source
                                                  and port eligible in t+1
 ================================================ =============================

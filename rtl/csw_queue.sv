@@ -96,7 +96,7 @@ module csw_queue
   endfunction
 
   // Count plus one with every carry as its own AND tree, because the
-  // increment sits behind the enqueue choice and the count multiplexers
+  // increment sits behind the count multiplexers
   function automatic logic [STAMP_W-1:0] increment(input logic [STAMP_W-1:0] count);
     logic [STAMP_W-1:0] next;
     for (int i = 0; i < STAMP_W; i++) begin
@@ -184,24 +184,89 @@ module csw_queue
     end
   end
 
-  // Posted head of each port
+  // ===========================================================================
+  // Stamp stage registers
+  // ===========================================================================
+  // A taken enqueue, or a read head applied, is stamped and checked for
+  // eligibility in the cycle after, from these registers.
+  logic                          fix_valid_r;
+  logic                          fix_enq_r;        // an enqueue, else a read head
+  logic                          fix_load_r;       // its head was loaded
+  logic [LIST_W-1:0]             fix_list_r;
+  logic [PORT_IW-1:0]            fix_port_r;
+  logic [1:0]                    fix_cls_r;
+  logic [SRC_IW-1:0]             fix_src_r;
+  logic                          fix_ro_r;
+  logic [STAMP_W-1:0]            fix_stamp_r;      // stamp of a read head
+
+  // RAM write of an enqueue behind a non-empty list
+  logic                          wr_valid_r;
+  desc_t                         wr_desc_r;
+  logic [CELL_W-1:0]             wr_cell_r;
+  logic                          wr_blocked;
+  logic                          wr_go;
+
+  logic [NL-1:0]                 fix_hit;
+  logic                          wr_first;
+
+  always_comb begin
+    for (int l = 0; l < NL; l++) begin
+      fix_hit[l] = fix_valid_r && fix_load_r && fix_list_r == LIST_W'(l);
+    end
+  end
+
+  assign wr_first = fix_valid_r && fix_enq_r && !fix_load_r;
+
+  // Posted counts of the stamp stage
+  logic [STAMP_W-1:0]            sel_enq_count;
+  logic [STAMP_W-1:0]            sel_deq_count;
+  logic [STAMP_W-1:0]            sel_enq_next;
+  logic [STAMP_W-1:0]            fix_stamp;
+
+  assign sel_enq_count = count_of(p_enq_r, fix_port_r, fix_src_r);
+  assign sel_deq_count = count_of(p_deq_r, fix_port_r, fix_src_r);
+  assign sel_enq_next  = increment(sel_enq_count);
+  assign fix_stamp     = fix_enq_r ? sel_enq_count : fix_stamp_r;
+
+  // ===========================================================================
+  // Posted departures
+  // ===========================================================================
+  // A posted head loaded by an enqueue in the cycle before has no stamp in
+  // its flops yet, so its departure takes P_enq from the stamp stage, which
+  // equals P_deq because its list was empty. Its departure reaches no
+  // waiting head, because no posted TLP of any source was listed before it.
   logic [PORTS-1:0]                posted_deq;
+  logic [PORTS-1:0]                posted_fix;
   logic [PORTS-1:0][SRC_IW-1:0]    posted_src;
+  logic [PORTS-1:0][STAMP_W-1:0]   posted_next;      // stamp plus one from the flops
   logic [PORTS-1:0][STAMP_W-1:0]   posted_after;     // P_deq once the posted head has left
+  logic [PORTS-1:0]                posted_reach;
 
   always_comb begin
     for (int e = 0; e < PORTS; e++) begin
       posted_deq[e]   = deq[e*NUM_CLS+POSTED];
+      posted_fix[e]   = fix_enq_r && fix_hit[e*NUM_CLS+POSTED];
       posted_src[e]   = src_index(head_desc_r[e*NUM_CLS+POSTED].stamp_src);
-      posted_after[e] = head_desc_r[e*NUM_CLS+POSTED].stamp + 1'b1;
+      posted_next[e]  = increment(head_desc_r[e*NUM_CLS+POSTED].stamp);
+      posted_after[e] = posted_fix[e] ? sel_enq_next : posted_next[e];
+      posted_reach[e] = posted_deq[e] && !posted_fix[e];
     end
   end
+
+  // A posted TLP leaving in this cycle that brings P_deq to the given stamp
+  function automatic logic leaves_at(input logic [PORTS-1:0]              deqs,
+                                     input logic [PORTS-1:0][SRC_IW-1:0]  srcs,
+                                     input logic [PORTS-1:0][STAMP_W-1:0] stamps,
+                                     input logic [PORT_IW-1:0]            port,
+                                     input logic [SRC_IW-1:0]             src,
+                                     input logic [STAMP_W-1:0]            stamp);
+    return deqs[port] && srcs[port] == src && stamps[port] == stamp;
+  endfunction
 
   // ===========================================================================
   // Enqueue choice
   // ===========================================================================
   logic                          enq_valid;
-  logic                          enq_first;
   logic [PORT_W-1:0]             enq_port_raw;
   logic [1:0]                    enq_cls;
   desc_t                         enq_desc;
@@ -218,7 +283,6 @@ module csw_queue
     .i_enq_cls   (i_enq_cls),
     .i_enq_desc  (i_enq_desc),
     .o_valid     (enq_valid),
-    .o_first     (enq_first),
     .o_port      (enq_port_raw),
     .o_cls       (enq_cls),
     .o_desc      (enq_desc),
@@ -229,6 +293,20 @@ module csw_queue
   logic [PORT_IW-1:0]            enq_port;
   logic [SRC_IW-1:0]             enq_src;
 
+  // The list taken is decoded from each enqueuer's own port and class, so
+  // the head loads do not wait for the chosen request's multiplexers
+  logic [NL-1:0]                 hit_enq;
+
+  always_comb begin
+    hit_enq = '0;
+    for (int l = 0; l < NL; l++) begin
+      for (int i = 0; i < NE; i++) begin
+        hit_enq[l] |= o_enq_ready[i] && i_enq_port[i] == PORT_W'(l / NUM_CLS) &&
+                      i_enq_cls[i] == 2'(l % NUM_CLS);
+      end
+    end
+  end
+
   assign enq_list = list_of(enq_port_raw, enq_cls);
   assign enq_port = PORT_IW'(enq_port_raw);
   assign enq_src  = src_index(enq_desc.stamp_src);
@@ -237,14 +315,16 @@ module csw_queue
   // Next-head reads
   // ===========================================================================
   // One read is issued per cycle from the registered read requests, by round
-  // robin. The posted counts of the read descriptor are selected as it leaves
-  // the macro and registered with it, and it is applied in the cycle after.
+  // robin. The macro output is registered, and the head is loaded in the
+  // cycle after.
+  logic [NL-1:0]                 rd_req;
   logic [LIST_W-1:0]             rd_ptr_r;
   logic [LIST_W-1:0]             rd_pick;
   logic                          rd_issue;
   logic [CELL_W-1:0]             rd_cell;
   logic [NL-1:0]                 rd_grant;
   logic                          starve_r;
+  logic                          rd_give_way;
 
   logic [NL-1:0]                 rd_after_ptr;
   logic [LIST_W:0]               rd_first_after;
@@ -253,15 +333,17 @@ module csw_queue
   // Round robin: the lowest request at or after the pointer, else the lowest
   always_comb begin
     for (int l = 0; l < NL; l++) begin
-      rd_after_ptr[l] = pend_r[l] && LIST_W'(l) >= rd_ptr_r;
+      rd_after_ptr[l] = rd_req[l] && LIST_W'(l) >= rd_ptr_r;
     end
   end
 
   assign rd_first_after = first_set(rd_after_ptr);
-  assign rd_first_any   = first_set(pend_r);
+  assign rd_first_any   = first_set(rd_req);
   assign rd_pick        = rd_first_after[LIST_W] ? rd_first_after[LIST_W-1:0]
                                                  : rd_first_any[LIST_W-1:0];
   assign rd_cell        = head_desc_r[rd_pick].cell0;
+  assign rd_give_way    = wr_go && bank_of(rd_cell) == bank_of(wr_cell_r);
+  assign rd_issue       = rd_first_any[LIST_W] && !starve_r && !rd_give_way;
 
   always_comb begin
     rd_grant = '0;
@@ -271,26 +353,14 @@ module csw_queue
   // Read in flight: the macro output is valid in this cycle
   logic                          rd_valid_r;
   logic [LIST_W-1:0]             rd_list_r;
-  logic [PORT_IW-1:0]            rd_port_r;
-  logic [1:0]                    rd_cls_r;
   logic [BANK_W-1:0]             rd_bank_r;
   logic [BANKS-1:0][DESC_BITS-1:0] bank_rdata;
-  desc_t                         rd_desc;
-  logic [SRC_IW-1:0]             rd_src;
 
-  assign rd_desc = desc_t'(bank_rdata[rd_bank_r]);
-  assign rd_src  = src_index(rd_desc.stamp_src);
-
-  // Read applied: registered descriptor and counts
+  // Read applied: registered descriptor
   logic                          rdata_valid_r;
   logic [LIST_W-1:0]             rdata_list_r;
-  logic [PORT_IW-1:0]            rdata_port_r;
-  logic [1:0]                    rdata_cls_r;
   desc_t                         rdata_r;
-  logic [STAMP_W-1:0]            rdata_enq_count_r;
-  logic [STAMP_W-1:0]            rdata_deq_count_r;
-  logic                          rdata_left_r;      // reached by a departure in flight
-  logic                          rdata_single_r;
+  logic                          rdata_single;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -306,160 +376,162 @@ module csw_queue
     end
   end
 
-  // ===========================================================================
-  // Posted counts of the enqueue or of the read in flight
-  // ===========================================================================
-  // A read in flight takes the count multiplexers and the tail lookup, so no
-  // enqueue is taken in that cycle.
-  logic [PORT_IW-1:0]            sel_port;
-  logic [SRC_IW-1:0]             sel_src;
-  logic [LIST_W-1:0]             sel_list;
-  logic [STAMP_W-1:0]            sel_enq_count;
-  logic [STAMP_W-1:0]            sel_deq_count;
-  logic [STAMP_W-1:0]            sel_enq_next;
-  logic [CELL_W-1:0]             sel_tail;
-
-  assign sel_port      = rd_valid_r ? rd_port_r : enq_port;
-  assign sel_src       = rd_valid_r ? rd_src : enq_src;
-  assign sel_list      = rd_valid_r ? rd_list_r : enq_list;
-  assign sel_enq_count = count_of(p_enq_r, sel_port, sel_src);
-  assign sel_deq_count = count_of(p_deq_r, sel_port, sel_src);
-  assign sel_enq_next  = increment(sel_enq_count);
-  assign sel_tail      = tail_r[sel_list];
-
-  // A posted TLP leaving in this cycle that brings P_deq to the given stamp
-  function automatic logic leaves_at(input logic [PORTS-1:0]              deqs,
-                                     input logic [PORTS-1:0][SRC_IW-1:0]  srcs,
-                                     input logic [PORTS-1:0][STAMP_W-1:0] stamps,
-                                     input logic [PORT_IW-1:0]            port,
-                                     input logic [SRC_IW-1:0]             src,
-                                     input logic [STAMP_W-1:0]            stamp);
-    return deqs[port] && srcs[port] == src && stamps[port] == stamp;
-  endfunction
-
-  // Shared by the read in flight and the enqueue
-  logic                          sel_leaves;
-
-  assign sel_leaves = leaves_at(posted_deq, posted_src, posted_after, sel_port, sel_src,
-                                rd_valid_r ? rd_desc.stamp : sel_enq_count);
-
   always_ff @(posedge i_clk) begin
-    rd_list_r         <= rd_pick;
-    rd_port_r         <= port_of(rd_pick);
-    rd_cls_r          <= cls_of(rd_pick);
-    rd_bank_r         <= bank_of(rd_cell);
-    rdata_list_r      <= rd_list_r;
-    rdata_port_r      <= rd_port_r;
-    rdata_cls_r       <= rd_cls_r;
-    rdata_r           <= rd_desc;
-    rdata_enq_count_r <= sel_enq_count;
-    rdata_deq_count_r <= sel_deq_count;
-    rdata_left_r      <= sel_leaves;
-    rdata_single_r    <= (rd_desc.cell0 == sel_tail);
+    rd_list_r    <= rd_pick;
+    rd_bank_r    <= bank_of(rd_cell);
+    rdata_list_r <= rd_list_r;
+    rdata_r      <= desc_t'(bank_rdata[rd_bank_r]);
   end
+
+  // An enqueue taken before the read applies has already moved the tail
+  assign rdata_single = rdata_r.cell0 == tail_r[rdata_list_r];
 
   // ===========================================================================
   // Enqueue
   // ===========================================================================
-  // An enqueue to an empty list, or to a list whose only descriptor may leave
-  // in this cycle, needs the head flops, which a read applied in this cycle
-  // holds. Any other enqueue writes the tail's RAM entry.
-  logic                          enq_empty;
-  logic                          enq_single;
-  logic                          enq_bypass;
-  logic                          enq_blocked;
-  logic                          ram_write;
-  logic [STAMP_W-1:0]            enq_stamp;
-  logic                          enq_elig;
-  desc_t                         enq_out;
+  // An enqueue to a list that is empty after this cycle's dequeue loads the
+  // head flops, which a read applied in this cycle holds. Any other enqueue
+  // writes the tail's RAM entry from the stamp stage.
+  logic                          enq_load;
+  logic                          accept_ok;
+  logic                          yield_r;
 
-  assign enq_empty  = empty[enq_list];
-  assign enq_single = head_valid_r[enq_list] && single_r[enq_list];
-  assign enq_bypass = enq_empty || enq_single;
+  assign enq_load = (hit_enq & (empty | (single_r & deq))) != '0;
 
-  // A write waits for the reads of its bank that were pending when it was
-  // first chosen, so the entry of a read is never rewritten before it is
-  // read, even after its cell has been freed and reused. A read requested
-  // later cannot name the written entry, because its cell is freed after the
-  // dequeue and can reach a tail only by an enqueue after this one.
+  // Taking an enqueue depends on registered state only
+  assign accept_ok = !rdata_valid_r && !(wr_valid_r && wr_blocked) && !yield_r;
+  assign take_enq  = enq_valid && accept_ok;
+
+  // A cell can be freed and reused while the read of its entry is still
+  // pending, so a write waits for a pending read of its own entry and the
+  // entry is never rewritten before it is read. A read of that entry
+  // requested later waits for the write, because it names the written entry
+  // once the tail has become a head and left. A read also gives way to a
+  // write of its bank in the same cycle.
   logic [NL-1:0]                 blocker_r;
   logic [NL-1:0]                 blockers;
+  logic [NL-1:0]                 same_cell;
 
-  assign blockers = enq_first ? pend_r : blocker_r;
-
-  logic [BANKS-1:0]              bank_blocked;
+  assign blockers = wr_first ? pend_r : blocker_r;
 
   always_comb begin
-    bank_blocked = '0;
     for (int l = 0; l < NL; l++) begin
-      bank_blocked[bank_of(head_desc_r[l].cell0)] |= blockers[l];
+      same_cell[l] = head_desc_r[l].cell0 == wr_cell_r;
     end
   end
 
-  assign enq_blocked = bank_blocked[bank_of(sel_tail)] && !enq_empty;
-
-  always_ff @(posedge i_clk) begin
-    blocker_r <= blockers & ~rd_grant;
-  end
-
-  assign take_enq  = enq_valid && !rd_valid_r && !(enq_bypass && rdata_valid_r) && !enq_blocked;
-  assign ram_write = take_enq && !enq_empty;
-
-  // Every descriptor takes P_enq as its stamp
-  assign enq_stamp = sel_enq_count;
-  assign enq_elig  = (enq_cls == CLS_P) || (enq_cls == CLS_CPL && enq_desc.ro) ||
-                     sel_deq_count == sel_enq_count || sel_leaves;
+  assign wr_blocked = (blockers & same_cell) != '0;
+  assign wr_go      = wr_valid_r && !wr_blocked;
 
   always_comb begin
-    enq_out       = enq_desc;
-    enq_out.stamp = enq_stamp;
+    for (int l = 0; l < NL; l++) begin
+      rd_req[l] = pend_r[l] && !(wr_valid_r && same_cell[l] && !blockers[l]);
+    end
   end
 
-  // A read is skipped in the cycle after an enqueue waited for one, so
-  // enqueues keep at least every second cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocker_r <= '0;
+    end else begin
+      blocker_r <= blockers & ~rd_grant;
+    end
+  end
+
+  // Reads skip a cycle after an enqueue waited for a read head, so enqueues
+  // keep at least every second cycle, except behind a waiting write
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       starve_r <= 1'b0;
     end else begin
-      starve_r <= enq_valid && !enq_blocked && (rd_valid_r || (enq_bypass && rdata_valid_r));
+      starve_r <= enq_valid && rdata_valid_r && !(wr_valid_r && wr_blocked);
     end
   end
 
-  // A read gives way to a write of its bank
-  assign rd_issue = rd_first_any[LIST_W] && !starve_r &&
-                    !(ram_write && bank_of(rd_cell) == bank_of(sel_tail));
+  // Enqueues skip a cycle after a read gave way to a write, so a stream of
+  // writes to its bank cannot starve it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      yield_r <= 1'b0;
+    end else begin
+      yield_r <= rd_first_any[LIST_W] && !starve_r && rd_give_way;
+    end
+  end
 
   // ===========================================================================
-  // Read head
+  // Stamp stage
   // ===========================================================================
-  // Reached once P_deq is no further behind the stamp than P_enq is
-  logic                          use_rd;
-  logic                          rd_elig;
+  // Every enqueue takes P_enq as its stamp. A head is reached once P_deq is
+  // no further behind the stamp than P_enq is, which for an enqueue means
+  // P_deq equals the stamp.
+  logic                          fix_leaves;
+  logic                          fix_elig;
+  desc_t                         wr_data;
 
-  assign use_rd  = rdata_valid_r;
-  assign rd_elig = (rdata_cls_r == CLS_P) || (rdata_cls_r == CLS_CPL && rdata_r.ro) ||
-                   STAMP_W'(rdata_deq_count_r - rdata_r.stamp) <=
-                     STAMP_W'(rdata_enq_count_r - rdata_r.stamp) ||
-                   rdata_left_r ||
-                   leaves_at(posted_deq, posted_src, posted_after, rdata_port_r,
-                             src_index(rdata_r.stamp_src), rdata_r.stamp);
+  assign fix_leaves = leaves_at(posted_reach, posted_src, posted_next, fix_port_r, fix_src_r,
+                                fix_stamp);
+  assign fix_elig   = (fix_cls_r == CLS_P) || (fix_cls_r == CLS_CPL && fix_ro_r) ||
+                      STAMP_W'(sel_deq_count - fix_stamp) <= STAMP_W'(sel_enq_count - fix_stamp) ||
+                      fix_leaves;
 
-  // One descriptor loads heads in a cycle, from the read or the enqueue
-  desc_t                         load_desc;
-  logic                          load_elig;
+  always_comb begin
+    wr_data       = wr_desc_r;
+    wr_data.stamp = wr_first ? sel_enq_count : wr_desc_r.stamp;
+  end
 
-  assign load_desc = use_rd ? rdata_r : enq_out;
-  assign load_elig = use_rd ? rd_elig : enq_elig;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fix_valid_r <= 1'b0;
+      wr_valid_r  <= 1'b0;
+    end else begin
+      fix_valid_r <= take_enq || rdata_valid_r;
+      if (take_enq && !enq_load) begin
+        wr_valid_r <= 1'b1;
+      end else if (wr_go) begin
+        wr_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rdata_valid_r) begin
+      fix_enq_r   <= 1'b0;
+      fix_load_r  <= 1'b1;
+      fix_list_r  <= rdata_list_r;
+      fix_port_r  <= port_of(rdata_list_r);
+      fix_cls_r   <= cls_of(rdata_list_r);
+      fix_src_r   <= src_index(rdata_r.stamp_src);
+      fix_ro_r    <= rdata_r.ro;
+      fix_stamp_r <= rdata_r.stamp;
+    end else begin
+      fix_enq_r   <= 1'b1;
+      fix_load_r  <= enq_load;
+      fix_list_r  <= enq_list;
+      fix_port_r  <= enq_port;
+      fix_cls_r   <= enq_cls;
+      fix_src_r   <= enq_src;
+      fix_ro_r    <= enq_desc.ro;
+      fix_stamp_r <= '0;
+    end
+
+    if (take_enq && !enq_load) begin
+      wr_desc_r <= enq_desc;
+      wr_cell_r <= tail_r[enq_list];
+    end else if (wr_first) begin
+      wr_desc_r.stamp <= sel_enq_count;
+    end
+  end
 
   // ===========================================================================
   // Descriptor RAM
   // ===========================================================================
+  // The address selects the write, which is known early, so the read
+  // choice reaches the macro pins without the read's own issue decision
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic bank_read;
     logic bank_write;
 
     assign bank_read  = rd_issue && bank_of(rd_cell) == BANK_W'(b);
-    assign bank_write = ram_write && bank_of(sel_tail) == BANK_W'(b);
+    assign bank_write = wr_go && bank_of(wr_cell_r) == BANK_W'(b);
 
     csw_ram_sp #(
       .DEPTH (ROWS),
@@ -468,8 +540,8 @@ module csw_queue
       .i_clk   (i_clk),
       .i_ce    (bank_read || bank_write),
       .i_we    (bank_write),
-      .i_addr  (bank_read ? row_of(rd_cell) : row_of(sel_tail)),
-      .i_wdata (enq_out),
+      .i_addr  (bank_write ? row_of(wr_cell_r) : row_of(rd_cell)),
+      .i_wdata (wr_data),
       .o_rdata (bank_rdata[b])
     );
 
@@ -482,14 +554,17 @@ module csw_queue
   // ===========================================================================
   // Heads and tails
   // ===========================================================================
-  logic [NL-1:0]                 hit_enq;
+  logic                          use_rd;
   logic [NL-1:0]                 hit_rd;
   logic [NL-1:0]                 load;
   logic [NL-1:0]                 reached_now;
+  desc_t                         load_desc;
+
+  assign use_rd    = rdata_valid_r;
+  assign load_desc = use_rd ? rdata_r : enq_desc;
 
   always_comb begin
     for (int l = 0; l < NL; l++) begin
-      hit_enq[l] = take_enq && enq_list == LIST_W'(l);
       hit_rd[l]  = use_rd && rdata_list_r == LIST_W'(l);
 
       // Bypass into the head flops when the list is empty after this dequeue
@@ -502,9 +577,13 @@ module csw_queue
   for (genvar l = 0; l < NL; l++) begin : g_reach
     localparam int E = l / NUM_CLS;
 
-    assign reached_now[l] = posted_deq[E] &&
-                            posted_src[E] == src_index(head_desc_r[l].stamp_src) &&
-                            posted_after[E] == head_desc_r[l].stamp;
+    if (l % NUM_CLS == POSTED) begin : g_posted
+      assign reached_now[l] = 1'b0;
+    end else begin : g_waiting
+      assign reached_now[l] = posted_reach[E] &&
+                              posted_src[E] == src_index(head_desc_r[l].stamp_src) &&
+                              posted_next[E] == head_desc_r[l].stamp;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -521,16 +600,18 @@ module csw_queue
         // A head once eligible stays so, because the modular compare could
         // flicker after 2^STAMP_W posted TLPs pass a request held for credits
         if (load[l]) begin
-          elig_r[l] <= load_elig;
+          elig_r[l] <= 1'b0;
+        end else if (fix_hit[l]) begin
+          elig_r[l] <= fix_elig;
         end else if (reached_now[l]) begin
           elig_r[l] <= 1'b1;
         end
 
-        // An enqueue behind a head read in the same cycle leaves two
+        // An enqueue behind a head read in flight leaves two
         if (hit_enq[l]) begin
           single_r[l] <= empty[l] || (single_r[l] && deq[l]);
         end else if (hit_rd[l]) begin
-          single_r[l] <= rdata_single_r;
+          single_r[l] <= rdata_single;
         end
 
         fetch_r[l] <= (fetch_r[l] && !hit_rd[l]) || fetch_start[l];
@@ -543,6 +624,8 @@ module csw_queue
     for (int l = 0; l < NL; l++) begin
       if (load[l]) begin
         head_desc_r[l] <= load_desc;
+      end else if (fix_hit[l] && fix_enq_r) begin
+        head_desc_r[l].stamp <= sel_enq_count;
       end
       if (hit_enq[l]) begin
         tail_r[l] <= enq_desc.cell0;
@@ -560,7 +643,8 @@ module csw_queue
     end else begin
       for (int e = 0; e < PORTS; e++) begin
         for (int s = 0; s < NSRC; s++) begin
-          if (take_enq && enq_cls == CLS_P && enq_port == PORT_IW'(e) && enq_src == SRC_IW'(s)) begin
+          if (fix_valid_r && fix_enq_r && fix_cls_r == CLS_P &&
+              fix_port_r == PORT_IW'(e) && fix_src_r == SRC_IW'(s)) begin
             p_enq_r[e][s] <= sel_enq_next;
           end
           if (posted_deq[e] && posted_src[e] == SRC_IW'(s)) begin
@@ -607,23 +691,34 @@ module csw_queue
       load[l] |-> !(head_valid_r[l] && !deq[l]) && !pend_r[l]);
     a_single_is_tail : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid_r[l] |-> single_r[l] == (head_desc_r[l].cell0 == tail_r[l]));
-    a_enq_beside_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      hit_enq[l] && hit_rd[l] |-> ram_write);
+    // A head waiting for its stamp stage is never dequeued unless posted
+    a_fix_before_deq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fix_hit[l] && (l % NUM_CLS != POSTED) && !(fix_cls_r == CLS_CPL && fix_ro_r) |-> !deq[l]);
   end
 
   for (genvar e = 0; e < PORTS; e++) begin : g_port_chk
     // A posted head's stamp is the departed count of its source
     a_posted_stamp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid_r[e*NUM_CLS+POSTED] |->
-        p_deq_r[e][posted_src[e]] == head_desc_r[e*NUM_CLS+POSTED].stamp);
+        p_deq_r[e][posted_src[e]] ==
+          (posted_fix[e] ? sel_enq_count : head_desc_r[e*NUM_CLS+POSTED].stamp));
   end
 
-  a_no_enq_in_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_enq |-> !rd_valid_r && !(use_rd && enq_bypass));
+  // Accepting depends on registered state, and a read head applied holds
+  // the head load path and the stamp stage
+  a_no_enq_with_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_enq |-> !use_rd);
+  a_ready_registered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_enq_ready != '0 |-> accept_ok);
+  a_hit_is_list : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hit_enq == (take_enq ? NL'(1) << enq_list : '0));
   a_one_load : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(load));
-  a_write_not_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ram_write |-> !enq_blocked);
+  a_write_stamped : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_first |-> wr_valid_r);
+  // A read of a waiting write's entry is one of its blockers
+  a_read_past_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_valid_r && rd_issue && rd_cell == wr_cell_r |-> (blockers & rd_grant) != '0);
   a_enq_taken : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ((o_enq_ready & i_enq_valid) != '0) == take_enq);
   a_blocker_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -636,20 +731,23 @@ module csw_queue
     (i_deq & ~o_head_eligible) == '0);
 
   // Shadow lists hold every queued descriptor with its enqueuer, that
-  // enqueuer's sequence number and its stamp before wrapping. Each edge
-  // checks the state first, then updates.
+  // enqueuer's sequence number and its stamp before wrapping. A descriptor
+  // joins unstamped when it is taken and gets its stamp in the stamp stage.
+  // Each edge checks the state first, then updates.
   desc_t               shadow_q[NL][$];
   longint unsigned     shadow_seq[NL][$];
   longint unsigned     shadow_full[NL][$];
   int                  shadow_source[NL][$];
   longint unsigned     shadow_order[NL][$];
   longint unsigned     enq_seq;
+  longint unsigned     fix_seq;
   longint unsigned     enq_total[PORTS][NSRC];
   longint unsigned     accepted_count[NE];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enq_seq <= 0;
+      fix_seq <= 0;
       for (int l = 0; l < NL; l++) begin
         shadow_q[l].delete();
         shadow_seq[l].delete();
@@ -688,13 +786,15 @@ module csw_queue
         end
       end
 
-      // Posted counts match the posted TLPs listed
+      // Posted counts match the posted TLPs listed, less one not yet counted
       for (int e = 0; e < PORTS; e++) begin
         automatic int outstanding = 0;
+        automatic int uncounted   = (fix_valid_r && fix_enq_r && fix_cls_r == CLS_P &&
+                                     int'(fix_port_r) == e) ? 1 : 0;
         for (int s = 0; s < NSRC; s++) begin
           outstanding += int'(STAMP_W'(p_enq_r[e][s] - p_deq_r[e][s]));
         end
-        a_posted_counts : assert (outstanding == shadow_q[e*NUM_CLS+POSTED].size());
+        a_posted_counts : assert (outstanding + uncounted == shadow_q[e*NUM_CLS+POSTED].size());
       end
 
       // Stamps never ahead of P_enq, and no eligible head passes an earlier
@@ -702,7 +802,8 @@ module csw_queue
       for (int e = 0; e < PORTS; e++) begin
         for (int c = 1; c < NUM_CLS; c++) begin
           automatic int l = e * NUM_CLS + c;
-          if (head_valid_r[l] && shadow_seq[l].size() != 0) begin
+          automatic logic unstamped = fix_hit[l] && fix_enq_r;
+          if (head_valid_r[l] && shadow_seq[l].size() != 0 && !unstamped) begin
             automatic logic [SRC_IW-1:0] s = src_index(head_desc_r[l].stamp_src);
             a_stamp_not_ahead : assert (shadow_full[l][0] <= enq_total[e][s] &&
                                         STAMP_W'(shadow_full[l][0]) == head_desc_r[l].stamp);
@@ -731,18 +832,39 @@ module csw_queue
         end
       end
 
-      // The accepted enqueue joins its list at the tail
+      // The stamp stage stamps the descriptor taken in the cycle before
+      if (fix_valid_r && fix_enq_r) begin
+        for (int k = 0; k < shadow_q[fix_list_r].size(); k++) begin
+          if (shadow_seq[fix_list_r][k] == fix_seq) begin
+            a_stamp_is_count : assert (STAMP_W'(shadow_full[fix_list_r][k]) == sel_enq_count);
+            // verilator lint_off BLKSEQ
+            shadow_q[fix_list_r][k].stamp = sel_enq_count;
+            // verilator lint_on BLKSEQ
+          end
+        end
+      end
+
+      // The RAM is written with the stamped descriptor
+      if (wr_go) begin
+        for (int l = 0; l < NL; l++) begin
+          for (int k = 0; k + 1 < shadow_q[l].size(); k++) begin
+            if (shadow_q[l][k].cell0 == wr_cell_r) begin
+              a_write_is_next : assert (shadow_q[l][k+1] == wr_data);
+            end
+          end
+        end
+      end
+
+      // The accepted enqueue joins its list at the tail, unstamped
       for (int i = 0; i < NE; i++) begin
         if (i_enq_valid[i] && o_enq_ready[i]) begin
           automatic logic [SRC_IW-1:0] s = src_index(i_enq_desc[i].stamp_src);
           automatic int                e = int'(i_enq_port[i]);
           automatic desc_t             unstamped = i_enq_desc[i];
-          automatic desc_t             chosen    = enq_out;
           unstamped.stamp = '0;
-          chosen.stamp    = '0;
-          a_enq_is_chosen : assert (unstamped == chosen && int'(enq_list) ==
+          a_enq_is_chosen : assert (unstamped == enq_desc && int'(enq_list) ==
                                     e * NUM_CLS + int'(i_enq_cls[i]));
-          shadow_q[enq_list].push_back(enq_out);
+          shadow_q[enq_list].push_back(enq_desc);
           shadow_seq[enq_list].push_back(enq_seq);
           shadow_full[enq_list].push_back(enq_total[e][s]);
           shadow_source[enq_list].push_back(i);
@@ -751,6 +873,7 @@ module csw_queue
             enq_total[e][s] <= enq_total[e][s] + 1;
           end
           accepted_count[i] <= accepted_count[i] + 1;
+          fix_seq <= enq_seq;
         end
       end
       enq_seq <= enq_seq + 1;

@@ -19,7 +19,6 @@ module csw_queue_enq
 
   // Chosen request, taken by the lists or held
   output logic                      o_valid,
-  output logic                      o_first,       // not held from the cycle before
   output logic [PORT_W-1:0]         o_port,
   output logic [1:0]                o_cls,
   output desc_t                     o_desc,
@@ -35,7 +34,6 @@ module csw_queue_enq
   // chosen until it is taken.
   logic [NE_W-1:0] ptr_r;
   logic [NE_W-1:0] pick;
-  logic            held_r;
 
   // Lowest requester at or after the pointer, else the lowest overall
   always_comb begin
@@ -62,8 +60,6 @@ module csw_queue_enq
     o_desc.stamp = '0;
   end
 
-  assign o_first = !held_r;
-
   always_comb begin
     o_enq_ready = '0;
     o_enq_ready[pick] = i_take;
@@ -71,10 +67,8 @@ module csw_queue_enq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ptr_r  <= '0;
-      held_r <= 1'b0;
+      ptr_r <= '0;
     end else begin
-      held_r <= o_valid && !i_take;
       if (i_take) begin
         ptr_r <= (pick == NE_W'(NE - 1)) ? '0 : pick + 1'b1;
       end else if (o_valid) begin
