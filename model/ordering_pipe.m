@@ -10,7 +10,6 @@ const
   TLPS            : 3;     -- TLPs source 1 enqueues in one run, source 0 one fewer
   CELLS           : 4;     -- head cells, all in one descriptor bank
   LISTS           : 3;
-  PARTNER_CREDITS : 1;     -- header credits of the partner per class
   STAMP_MOD       : 4;
   WAIT_LIMIT      : 6;     -- cycles a request or a read may wait
 
@@ -28,12 +27,11 @@ type
   cell_t   : 0..CELLS-1;
   list_t   : 0..LISTS-1;
   stamp_t  : 0..STAMP_MOD-1;
-  credit_t : 0..PARTNER_CREDITS;
   slot_t   : 0..CELLS-1;
   fill_t   : 0..CELLS;
   wait_t   : 0..WAIT_LIMIT;
 
-  -- request inputs, launch and UpdateFC, NONE when idle
+  -- request inputs and launch, NONE when idle
   pick_t   : enum { NONE, PICK_P, PICK_NP, PICK_CPL, PICK_CPL_RO };
 
   status_t : enum { QUEUED, LAUNCHED };
@@ -108,7 +106,6 @@ var
   sent      : array [src_t] of count_t;
   p_enq     : array [src_t] of stamp_t;
   p_deq     : array [src_t] of stamp_t;
-  credits   : array [list_t] of credit_t;
   owner     : array [cell_t] of boolean;   -- cell holds a live TLP
   freeing   : boolean;                     -- launched head cell freed this cycle
   free_at   : cell_t;
@@ -197,18 +194,16 @@ end;
 -- -----------------------------------------------------------------------------
 -- One clock cycle
 -- -----------------------------------------------------------------------------
--- The inputs of the cycle are the rule parameters: a new request per source,
--- the egress launch (i_deq) and a partner UpdateFC. Everything else follows
+-- The inputs of the cycle are the rule parameters: a new request per source
+-- and the egress launch (i_deq), any eligible head. Everything else follows
 -- from the registered state.
-ruleset new0: pick_t; new1: pick_t; launch: pick_t; update: pick_t do
+ruleset new0: pick_t; new1: pick_t; launch: pick_t do
   rule "cycle"
     (new0 = NONE | (!request[0].valid & sent[0] < TLPS - 1))
     & (new1 = NONE | (!request[1].valid & sent[1] < TLPS))
     & ((new0 = NONE ? 0 : 1) + (new1 = NONE ? 0 : 1) <= free_cells())
     & launch != PICK_CPL_RO
-    & (launch = NONE | (head_eligible(list_of(launch)) & credits[list_of(launch)] > 0))
-    & update != PICK_CPL_RO
-    & (update = NONE | credits[list_of(update)] < PARTNER_CREDITS)
+    & (launch = NONE | head_eligible(list_of(launch)))
   ==>
   var
     req          : array [src_t] of request_t;
@@ -251,7 +246,6 @@ ruleset new0: pick_t; new1: pick_t; launch: pick_t; update: pick_t do
     k            : list_t;
     p_enq_nxt    : array [src_t] of stamp_t;
     p_deq_nxt    : array [src_t] of stamp_t;
-    cred_nxt     : array [list_t] of credit_t;
   begin
     -- new requests take the lowest free cells
     req := request;
@@ -275,7 +269,6 @@ ruleset new0: pick_t; new1: pick_t; launch: pick_t; update: pick_t do
     nxt       := lists;
     p_enq_nxt := p_enq;
     p_deq_nxt := p_deq;
-    cred_nxt  := credits;
 
     -- dequeue input and list state
     for l: list_t do
@@ -309,12 +302,8 @@ ruleset new0: pick_t; new1: pick_t; launch: pick_t; update: pick_t do
       if lc != P & !(lc = CPL & d.ro) & !earlier_posted_left(d) then
         error "TLP passed an earlier posted TLP";
       end;
-      if credits[lc] = 0 then
-        error "partner credit overdrawn";
-      end;
       tlp[d.src][d.seq].status := LAUNCHED;
       ghost_pop(lc);
-      cred_nxt[lc] := cred_nxt[lc] - 1;
     end;
 
     -- enqueue choice, the lowest request at or after the pointer
@@ -538,11 +527,6 @@ ruleset new0: pick_t; new1: pick_t; launch: pick_t; update: pick_t do
       p_deq_nxt[posted_src] := posted_after;
     end;
 
-    -- partner credits, a consumption shows next cycle
-    if update != NONE then
-      cred_nxt[list_of(update)] := cred_nxt[list_of(update)] + 1;
-    end;
-
     -- launched head cell freed in the cycle after the launch
     if freeing then
       owner[free_at] := false;
@@ -572,7 +556,6 @@ ruleset new0: pick_t; new1: pick_t; launch: pick_t; update: pick_t do
     request := req;
     p_enq   := p_enq_nxt;
     p_deq   := p_deq_nxt;
-    credits := cred_nxt;
   end;
 end;
 
@@ -593,7 +576,6 @@ begin
     blocker[l]     := false;
     ghost[l].fill  := 0;
     undefine ghost[l].entry;
-    credits[l]     := PARTNER_CREDITS;
   end;
   for c: cell_t do
     owner[c] := false;
