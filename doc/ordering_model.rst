@@ -18,8 +18,9 @@ runs out of time fails the run. The build products and logs are placed in
 
 ``model/ordering_msg.m`` models the lists, the posted stamps, partner and
 source credits and the link-down flush as atomic messages.
-``model/ordering_pipe.m`` models the list heads, the descriptor bank and the
-launch of one egress port cycle by cycle. Both follow the design
+``model/ordering_pipe.m`` models the enqueue choice, the list heads, the
+next-head reads from the descriptor bank and the launch of one egress port
+cycle by cycle. Both follow the design
 specification, section 4 (ordering queues) and section 6 (egress), and the
 interface specification, section 7 (ordering) and section 5.2 (link-down).
 
@@ -111,57 +112,78 @@ decode, and the partner's credits are then restored as by InitFC.
 ------------
 
 The pipeline model is one egress port with its posted, non-posted and
-completion lists, two ingress sources and three head cells. All cells map to one descriptor
-bank, which is the worst case for bank conflicts. One rule is one clock
-cycle, and its parameters are the inputs of that cycle: a new request from
-each source (posted, non-posted, or a completion with or without Relaxed
-Ordering), the winner when both sources want one list, which list's RAM write
-goes first, the launch and a partner UpdateFC.
+completion lists, two enqueuers and four head cells. All cells map to one
+descriptor bank, which is the worst case for bank conflicts. One rule is one
+clock cycle, and its parameters are the inputs of that cycle: a new request
+from each enqueuer (posted, non-posted, or a completion with or without
+Relaxed Ordering) and the launch (``i_deq``) of any valid, eligible head.
+Everything else follows from registered state, as in the design
+specification, section 4. Partner credits are left out (section 9).
 
-The steps of one cycle are listed in the following table.
+The steps of one cycle are listed in the following table. All of them read
+the registers of the start of the cycle.
 
 ===== ===================================================================
 Step  Action
 ===== ===================================================================
-1     A read issued in the previous cycle loads the head flops
-2     Launch of a valid, eligible head with a partner credit (registered
-      credit count), dequeue, RAM read of the launched head's slot when
-      the list holds another descriptor
-3     Enqueue arbitration, one enqueue per list: an enqueue to a list that
-      is empty after this cycle's dequeue loads the head flops, any other
-      writes the tail's slot if the bank is free
-4     Partner credit return, consumption and stamp counters registered
-5     Head cell of the previous cycle's launch freed
+1     Launch of a valid, eligible head. The dequeue clears the head's
+      valid flag and, when the head is not the tail, sets the list's read
+      request
+2     Enqueue choice by round robin over the two enqueuers, a chosen
+      enqueuer not taken stays chosen
+3     Enqueue taken unless a read is in flight, a read head is applied
+      and the enqueue needs the head flops, or its RAM write waits for a
+      read that was pending when it was first chosen. An enqueue to a list
+      that is empty after the dequeue loads the head flops, any other
+      writes the tail's entry. Stamp and eligibility from the registered
+      posted counts and a posted departure of this cycle
+4     Read issued from the registered requests by round robin over the
+      three lists, unless the RAM is written or an enqueue waited for a
+      read in the previous cycle
+5     Read in flight: the macro output and the posted counts of its
+      source are registered
+6     Registered read data loaded into the head flops, eligibility from
+      the registered counts, the departure seen in step 5 and a departure
+      of this cycle
+7     Posted counters updated, head cell of the previous cycle's launch
+      freed
 ===== ===================================================================
 
-A request raised by a source takes the lowest free cell and is held until its
-enqueue is accepted. A freed cell is reused at once, which is the hardest case
-for stale descriptor slots.
+A request raised by an enqueuer takes the lowest free cell and is held until
+it is taken. A freed cell is reused at once, which is the hardest case for a
+read that is still waiting.
 
 The sizes are listed in the following table.
 
 ================================= ==========================
 Parameter                         Value
 ================================= ==========================
-Sources                           2
-TLPs per source                   2
-Head cells (one bank)             3
+Enqueuers                         2
+TLPs per enqueuer                 2 and 3
+Head cells (one bank)             4
 Lists                             posted, non-posted,
                                   completion
-Partner header credits per class  1
 Stamp modulus (counters start 3)  4
+Wait limit of a request or read   6 cycles
 ================================= ==========================
+
+Four cells and five TLPs are the smallest size at which a RAM write can reach
+the entry of a read that is still waiting (counterexample 10). With three
+cells and two TLPs per enqueuer the rule of decision 6 is never exercised.
 
 3.2 Timing checked
 ------------------
 
-The model follows the timing of the design specification. A head loaded by the
-bypass is valid the cycle after its enqueue. A dequeue in cycle t reads the
-next descriptor in t, the data returns in t+1 and the head is valid in t+2.
-A credit consumed in cycle t is seen by the credit check in t+1. A posted
-launch in cycle t is seen by the stamp compare in t+1, and a posted enqueue
-in cycle t by the stamp of an enqueue in t+1. Eligibility is computed in the
-cycle of the launch from the head flops and these counters.
+The model follows the timing of the design specification, section 4.5. A
+head loaded by the bypass is valid the cycle after its enqueue. A dequeue in
+cycle t registers the read request, the read is issued from it in t+1 at the
+earliest, the macro output is valid in t+2 and registered, and the next head
+is valid in t+4. A posted departure in cycle t makes a waiting head eligible
+in t+1, and a posted enqueue in cycle t is seen by the stamp of an enqueue in
+t+1.
+Eligibility is registered with the head. It is computed once when the head is
+loaded and is set afterwards only by the departure that brings ``P_deq`` to
+the head's stamp.
 
 4. Properties
 =============
@@ -198,7 +220,8 @@ proves that quiescence is reached from every state.
 
 An idle cycle is always possible in the pipeline model, so stuck states do
 not arise there. Its progress rests on the invariants that no descriptor is
-stranded and that a head is blocked only by an earlier posted TLP.
+stranded and that a head is blocked only by an earlier posted TLP, and on the
+wait limits of requests and reads.
 
 The properties of the pipeline model are listed in the following table.
 
@@ -208,18 +231,25 @@ Property                                  Check
 No descriptor stranded                    A list is empty exactly when its reference queue is
 FIFO, nothing lost or duplicated          Every launch and every head load is the oldest
                                           descriptor of the reference queue
-RAM links                                 The slot of each queued descriptor holds its
-                                          successor, and the tail is the newest descriptor
-No stale descriptor                       A head load never reads an unwritten slot
+RAM links                                 The entry of each queued descriptor holds its
+                                          successor, a pending read names the next head, and
+                                          the tail is the newest descriptor
+No stale descriptor                       A read never finds an unwritten entry
+Entry kept until read                     No RAM write reaches an entry whose read is
+                                          pending or whose successor is queued
+Single flag                               A valid head is flagged single exactly when it is
+                                          the only descriptor of its list
 Freed head never relaunched               A launched head's cell is live and its TLP queued
+Posted stamp                              A posted head's stamp equals ``P_deq`` of its
+                                          source
 Requests and completions behind posted    No non-posted launch, and no completion launch
                                           without Relaxed Ordering, while an earlier posted
                                           TLP of its source is queued
 Stamp exact                               A head with no earlier posted TLP of its source
                                           queued, or a completion head with Relaxed
                                           Ordering, is eligible
-No credit overdrawn                       No launch without a partner credit, with launches
-                                          in consecutive cycles
+Bounded waits                             No request waits for its enqueue, and no read
+                                          request waits to be issued, for 6 cycles
 ========================================= ==================================================
 
 5. Results
@@ -230,12 +260,13 @@ The results of ``make model`` are listed in the following table.
 ================= ====== =========== ============ =======
 Model             Result States      Rules fired  Check
 ================= ====== =========== ============ =======
-ordering_msg      pass   2,800,318   9,456,278    70 s
-ordering_pipe     pass   59,394      2,574,150    15 s
+ordering_msg      pass   2,800,318   9,456,278    140 s
+ordering_pipe     pass   1,455,186   4,416,762    61 s
 ================= ====== =========== ============ =======
 
-The check times were measured on eight threads. Translation and compilation
-add about 45 s per model, so the whole target takes about three minutes. The
+The check times were measured on eight threads of a shared, loaded machine.
+Unloaded, the message model checks in about 70 s and the pipeline model in
+about 20 s. Translation and compilation add about 45 s per model. The
 message model uses symmetry reduction over the two ports.
 
 6. Decisions
@@ -265,19 +296,29 @@ decided here.
 5. A UR completion enqueued to a port that is itself being flushed is dropped
    like any completion. Its request counts as answered and its non-posted
    credit is returned.
-6. A dequeue read takes the descriptor bank first. An enqueue that needs the
-   bank in a cycle with a read, or behind another list's write, is not ready
-   and holds its request. An enqueue that loads the head flops needs no bank.
+6. A RAM write takes the bank first, and a read of the same bank in that
+   cycle gives way and is retried. A write waits for every read of its bank
+   that was pending when its enqueue was first chosen, and its enqueue is not
+   taken until then (counterexample 10). A read requested later does not
+   hold the write. An enqueue that loads the head flops needs no bank.
 7. A list is empty after this cycle's dequeue when it holds no head, is not
-   loading one, and either is not dequeued or its launched head is its tail.
+   reading one, and either is not dequeued or its launched head is its tail.
    A list whose next head is being read is not empty, and an enqueue then
-   writes the tail's slot (counterexample 1).
+   writes the tail's entry (counterexample 1). An enqueue behind a single
+   head that leaves in the same cycle loads the head flops, and its write to
+   the launched head's entry is never read.
 8. A list holds one descriptor when its head's cell equals its tail cell, and
    a dequeue then issues no read.
-9. ``o_head_eligible`` is computed in the cycle of use from the head flops
-   and the registered counters, never registered apart from the head, because
-   a head loaded in one cycle must not launch on the eligibility of the head
-   before it.
+9. Eligibility is a flop of the head, loaded with the head. For an enqueue
+   it is computed from the registered counters and a posted departure of the
+   same cycle. For a read head it is computed from the counters registered
+   with the read data, a departure in the cycle the data left the macro
+   (counterexample 11) and a departure in the cycle of the load. A waiting
+   head becomes eligible in the cycle after the posted departure that brings
+   ``P_deq`` of its source to its stamp, and stays eligible. The read path
+   uses the modular compare of decision 1, not equality (counterexample 12).
+   Leaving out the departure of the load cycle also fails (counterexample
+   13).
 10. The egress credit check uses the credit count of csw_fc, in which a
     consumption in cycle t shows in t+1, with no further register between
     them (counterexample 9).
@@ -289,26 +330,31 @@ Both models pass with the decisions of section 6. Each alternative that the
 decisions rule out was run as a variant of the model and fails, and its
 counterexample is listed in section 8.
 
-The queue reads the launched head's slot in the launch cycle, so the queue
-itself needs the head cell no longer after launch. A variant of the pipeline
-model that frees the head cell in the launch cycle passes. The egress still
-holds the head cell to the end beat, because the flush reaches a cut TLP
-through it (design review record, DR-06).
+The read of the launched head's entry can wait behind other reads and
+writes, while the launched head's cell is freed and reused. Decision 6 keeps
+the entry until it is read. Without it a new TLP's successor overwrites the
+entry, and the model finds this at four cells and five TLPs (counterexample
+10). The egress holds the head cell to the end beat, which delays the reuse,
+but the model does not rely on that.
 
-One list launches at most once every two cycles, because the next head is
-valid two cycles after a dequeue. Only the bypass lets one list launch in
-consecutive cycles. A port whose TLPs are all one beat long and of one class
-therefore reaches half its beat rate.
+Through the RAM path one list launches at most once every fourth cycle,
+because the next head is valid four cycles after a dequeue. Only the bypass
+lets one list launch sooner. A port whose TLPs are all one beat long and of
+one class therefore reaches a quarter of its beat rate.
 
-With two or more egress ports reading one bank in one cycle, a dequeue read
-can lose the bank to another port's read. The model has one egress port and
-does not check the bound of three cycles from a dequeue to the next head for
-that case.
+No request and no read request waits 6 cycles in any state of the model.
+With three cells and two TLPs per enqueuer no wait reaches 3 cycles. The
+skipped read after an enqueue has waited for one is not exercised at three
+cells, because two lists cannot then read at once.
+
+The model has one egress port, so the round robin over fifteen lists is
+checked over three. With more lists a read can wait longer behind the reads
+of other ports, which the model does not bound.
 
 8. Counterexamples and Tests
 ============================
 
-Each counterexample below is the shortest failing trace of a model variant.
+Each counterexample below is a failing trace of a model variant.
 Each is a directed test of the queue or the switch, with the stimulus and the
 expected result. Port numbers are those of the switch.
 
@@ -365,6 +411,35 @@ expected result. Port numbers are those of the switch.
    TLP B is enqueued in the cycle A launches, so the bypass makes B head the
    next cycle. Expected: B waits for the partner's UpdateFC. The variant
    launched B in the cycle after A and overdrew the credit.
+10. **Write over an entry still to be read (pipeline).** The variant let a
+    RAM write go whenever its enqueue was chosen. Stimulus: port 1 enqueues
+    memory reads A and B to port 3, and A launches in cycle t. In t+1 port 1
+    enqueues read C, in t+2 port 2 enqueues read X, which takes A's freed
+    cell, and in t+3 port 2 enqueues read Y. Each enqueue writes the RAM, and
+    the read of A's entry gives way to each write. Expected: B is the next
+    head, then C, X and Y in order. Seen: Y's write lands in A's entry, the
+    read returns Y in place of B, and B is lost. Repeat with the three
+    enqueues spread over up to six cycles and with posted and completion
+    lists.
+11. **Departure while the read data leaves the macro (pipeline).** The
+    variant computed a read head's eligibility from the counts registered
+    with the read data and a departure in the cycle of the load only.
+    Stimulus: port 2 sends a posted write W and then a memory read B to port
+    3, and B is queued behind a memory read A from port 1. Port 3's posted
+    credits are held so that A launches in cycle t and W in t+2. Expected: B is eligible when it is head in t+4.
+    Seen: B stays ineligible for ever, because the departure that reached its
+    stamp fell between the counts and the load.
+12. **Equality compare on the read path (pipeline).** Stimulus: memory reads
+    A from port 1 and B from port 2 are queued for port 3. In the cycle A
+    launches, port 2 enqueues posted write W, and W launches in the cycle
+    after. Expected: B is eligible when it is head in t+4, because W came
+    after it. Seen: with the equality test ``P_deq = stamp`` B never becomes
+    eligible, because ``P_deq`` has moved past its stamp.
+13. **Departure in the cycle a read head is loaded (pipeline).** Stimulus:
+    port 2 sends completion A, posted write W and completion B to port 3,
+    with port 3's posted credits held so that A launches in cycle t and W in
+    t+3. Expected: B is eligible when it is head in t+4. Seen: the variant
+    without the departure of the load cycle left B ineligible for ever.
 
 9. Limits
 =========
@@ -379,7 +454,15 @@ must cover:
 * the ingress decode pipeline beyond the one TLP left in decode at
   link-down, and ingress-generated UR completions,
 * Relaxed Ordering on UR completions, which decision 3 sets to 0,
-* more than one egress port reading one descriptor bank (section 7),
-* runs longer than two TLPs per source. A pipeline model with three TLPs per
-  source and three lists ran past five minutes and was cut down to two. With
-  two lists and three TLPs per source it passes in seconds.
+* more than one egress port reading one descriptor bank, and more than two
+  enqueuers (section 7),
+* partner credits in the pipeline model, which were left out so that it
+  checks within five minutes (4.5 million states took 250 s on four
+  threads). The credit timing of decision 10 and counterexample 9 was
+  checked by the earlier pipeline model and is not checked now,
+* more than four cells or five TLPs in the pipeline model. With three TLPs
+  from each enqueuer it ran past five minutes (9 million states and 2
+  million still queued) and was cut down to two from enqueuer 0,
+* a stamp stage that stamps, writes the RAM and computes eligibility in the
+  cycle after the enqueue is taken. The model applies a taken enqueue in
+  its own cycle.
