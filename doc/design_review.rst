@@ -9,7 +9,10 @@ The plan was reviewed before design against the requirements alone. Each
 finding below was shown by a concrete failing case, and the plan was fixed
 before the RTL was written. A second reading of the plan and the requirements
 added the findings numbered SR-1 to SR-5. Findings made by measurement after
-the RTL was written are numbered IR-1 onward. The last column names the test or
+the RTL was written are numbered IR-1 onward. The area and timing
+restructure of the store, queues, flow control, ingress and egress was
+reviewed the same way before its design work, and its findings are numbered
+AR-01 to AR-05. The last column names the test or
 run that covers each finding, or says what is still missing. Severity is
 critical (data loss, hang or a missed target by design), major (a wrong result
 in a reachable case) or minor.
@@ -198,3 +201,80 @@ The findings are listed in the following table.
        cells, within the 300-cell cap). The shared pool shrinks from 244 to
        209 cells.
      - ``test_target_completion_rate``; ``test_initial_advertisement``.
+   * - AR-01
+     - Slimmed list heads fetched the rest of a descriptor at launch from the
+       slot of the previous TLP's head cell. With port 2's posted credits
+       held for longer than the store takes to recycle, that cell was freed
+       and reused, and the next TLP launched with another TLP's cells and
+       credits.
+     - critical
+     - Head descriptors stay whole in flops. The queue's area is cut in the
+       enqueue path instead (one arbitrated enqueue per cycle).
+     - ``test_ar01_starved_list_past_recycle`` (ten TLPs held 3,000 cycles
+       while 2,660 cells of other traffic pass); queue unit test
+       ``starved_list_recycle``.
+   * - AR-02
+     - Fetching descriptor fields at launch added two to three cycles to the
+       idle path, 11 to 12 cycles against 10.
+     - major
+     - As AR-01. No stage was added on the idle path.
+     - ``test_target_idle_latency`` and ``test_idle_latency_more_paths``:
+       9 cycles on every path.
+   * - AR-03
+     - With one credit return per source per cycle, a second return to port
+       0's posted class in the same cycle was dropped, and after 29 losses
+       posted traffic hung.
+     - critical
+     - Each returner holds its return until ``csw_fc`` takes it, returns are
+       arbitrated onto one shared adder, and a full returner is held back.
+       Assertion ``a_return_once`` checks that every departure is returned
+       exactly once.
+     - fc unit tests ``test_same_source_returns`` and
+       ``test_random_returns_with_backpressure``;
+       ``test_ar03_returns_across_pairs`` (ports 1 and 3 end writes in the
+       same cycle 62 times, every posted credit back once);
+       ``a_return_once`` in every simulation.
+   * - AR-04
+     - A chain cut by link-down, or a payload shorter than its Length, ends
+       without a last flag and names two preallocated cells that were never
+       written. A discard walk to the last flag freed cells a writer still
+       held, and the free list held a row twice.
+     - critical
+     - The discard engine frees exactly the cells the ingress counts as
+       written and never reads the last cell's link. A cut TLP's credits are
+       returned.
+     - ``test_ar04_cut_and_short_tlps`` (72 cut writes, 144 short payloads,
+       39,140 cells); store unit tests ``test_cut_chains`` and
+       ``test_cut_chain_reuse``; ingress unit tests ``test_link_down_cut``,
+       ``test_short_payload`` and ``test_link_down_while_stalled``; the cell
+       conservation assertions of ``csw_store`` in every simulation.
+   * - AR-05
+     - The unit shares did not fit the datapath: four 256-bit banks with six
+       writers and six readers need about 10,000 cells of multiplexers, and
+       the egress staging about 5,800, against shares of 9,000 and 6,500.
+     - major
+     - Downstream ports are paired on the bank write and read slots, and the
+       shares are reset from the datapath floor. The measured figures miss
+       the shares (design specification, section 10).
+     - ``make size`` and ``make synth`` with the per-unit table.
+   * - IR-2
+     - Two downstream ports of one pair, each offered 95% of its link rate
+       by 256-byte writes from port 0, deliver about 92% of what is offered,
+       and port 0 stalls for posted credits about 4,000 cycles in 30,000. The
+       pair's read slot must serve about 0.87 accesses per cycle, cell reads
+       and head frees together, while port 0's cell writes take each bank
+       first.
+     - major
+     - PAIR_FIX
+     - ``test_pair_link_rate`` and ``test_pair_link_rate_ports34``.
+   * - IR-3
+     - Four endpoints writing 512-byte posted writes upstream together fill
+       about 87% of the upstream link. The shared pool of 209 cells backs
+       about 15 posted headers across ports 1 to 4, against about 16 needed
+       at a 320-cycle loop.
+     - minor
+     - None in this build. The store's cells are set by the two targets'
+       windows (DR-12). The figure is stated in the design specification,
+       section 5.
+     - ``test_dma_write_four_ports`` (listed known failure);
+       ``test_dma_write_one_port`` reaches the link rate.
