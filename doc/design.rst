@@ -109,10 +109,23 @@ Slot Writer slot             Reader slot
 
 Within a pair the two members take turns: when both request, the member that
 was not granted last goes first, and the turn passes only when the slot is
-granted. This choice does not depend on the bank, so the grant stays in the
-request cycle. The slot's cell, data and link come from the chosen member
-through one 2:1 multiplexer, and every bank has one 4:1 write multiplexer over
-the four writer slots.
+granted. The preferred member is passed over when a writer takes its bank in
+that cycle and the other member's bank is free of writers. The preferred
+member would have lost the cycle anyway, and its bank owes the readers the
+next cycle as if it had requested, so its bound does not grow. Which banks a
+writer takes is known from the writers' cell numbers and each bank's owed
+flag before any reader is picked, so the grant stays in the request cycle.
+The slot's cell, data and link come from the chosen member through one 2:1
+multiplexer, and every bank has one 4:1 write multiplexer over the four
+writer slots.
+
+A free moves no data, so it needs neither the slot's multiplexer nor its
+return register. When both members request and the member not chosen asks
+for ``RD_FREE``, its free is granted as well if no writer or reader requests
+its bank in that cycle (one such free per bank, ports 1 and 2 first). At 95%
+of both links of a pair, the pick and the extra free recover about half of
+the slot cycles that were lost to writers and head frees. They cost about
+300 cells in the store.
 
 Writers go first, round robin among the writer slots, because an ingress has
 only a few cells of buffering while a reader has its prefetch buffer. When a
@@ -131,7 +144,7 @@ Ingress 0                 7 cycles             5
 Ingress 1 to 4            15 cycles            12
 Local writer              7 cycles             7
 Egress 0                  7 cycles             7
-Egress 1 to 4             15 cycles            12
+Egress 1 to 4             15 cycles            14
 Discard engine            7 cycles             not measured
 ========================= ==================== ==================
 
@@ -673,14 +686,18 @@ of at most four dwords goes out in one beat. The output register moves when
 it is empty, when ``i_tx_ready`` is high, or while a cut TLP is drained, and
 ``i_tx_ready`` reaches nothing else.
 
+On ports 1 to 4 the upper half of a cell moves to an upper-half register
+when its lower half enters the output register, and is sent next. The skid
+cell is then free one beat earlier.
+
 Reads are paced from flops only. A cell counts from the cycle after its grant
-until its last beat has entered the output register, and a read is requested
+until its first beat has entered the output register, and a read is requested
 only while fewer cells count than there are skid cells. If the output
 register stalls, every counted cell lands in a skid cell, so the skid cells
-never overflow. A cell counts for ``RD_LAT`` cycles on port 0 and one cycle
-more on ports 1 to 4, for its upper half. When the next read of a TLP sent
-at the full stream rate is due, two cells count on port 0 and one on ports 1
-to 4, which sets the sizes in the following table.
+never overflow. A cell counts for ``RD_LAT`` cycles at the stream rate. When
+the next read of a TLP sent at the full stream rate is due, two cells count
+on port 0 and one on ports 1 to 4, which sets the sizes in the following
+table.
 
 ================================ ============== ==============
 Item                             Port 0         Ports 1 to 4
@@ -688,13 +705,17 @@ Item                             Port 0         Ports 1 to 4
 Cells per cycle at stream rate   1              1/2
 Cycles a cell counts             2              3
 Skid cells of 256 bits           3              2
+Upper-half register              none           128 bits
 Output register                  256 bits       128 bits
 TLP slots                        4              3
 ================================ ============== ==============
 
-One skid cell fewer would pace port 0 at two cells in three cycles and ports
-1 to 4 at one cell in three, both below the link rates (0.82 and 0.41 cells
-per cycle).
+One skid cell fewer would pace port 0 at two cells in three cycles, below
+its link rate of 0.82 cells per cycle. On ports 1 to 4 the spare skid cell
+and the upper-half register cover the grant waits of a paired slot. Without
+the upper-half register a cell counts one cycle longer, and two ports of one
+pair offered 95% of their links deliver 97% of the offered rate while port 0
+stalls for posted credits. The register costs about 260 cells per port.
 
 A head free takes the request port for one cycle, so a TLP sent at the full
 stream rate may be followed by one idle cycle. That is within the link rates

@@ -59,9 +59,10 @@ module csw_egress
   localparam int BEAT_BITS  = BEAT_DW * 32;
 
   // Reads are paced by registered counts only, so a cell is held from its
-  // grant until its last beat enters the output register: RD_LAT cycles
-  // upstream, one more downstream. One cell per cycle upstream then needs
-  // RD_LAT + 1 skid cells, one per two cycles downstream RD_LAT.
+  // grant until its first beat enters the output register, RD_LAT cycles at
+  // the stream rate. Upstream then needs RD_LAT + 1 skid cells for one cell
+  // per cycle. Downstream, RD_LAT cells and the upper-half register cover
+  // the read loop with a grant wait.
   localparam int SKID_CELLS = WIDE ? RD_LAT + 1 : RD_LAT;
   localparam int SKID_PTR_W = $clog2(SKID_CELLS);
   localparam int SKID_CNT_W = $clog2(SKID_CELLS + 1);
@@ -391,6 +392,7 @@ module csw_egress
   logic                                  slot_pop;
 
   logic                                  from_slot;
+  logic                                  upper_wait;
   logic                                  head_avail;
   logic                                  head_first;
   logic                                  head_last;
@@ -420,7 +422,7 @@ module csw_egress
 
   assign cap_valid  = tag_valid_r[RD_LAT-1];
   assign from_slot  = (slot_count_r != '0);
-  assign head_avail = from_slot || cap_valid;
+  assign head_avail = upper_wait || from_slot || cap_valid;
   assign head_first = from_slot ? slot_first_r[slot_rd_r] : tag_first_r[RD_LAT-1];
   assign head_last  = from_slot ? slot_last_r[slot_rd_r]  : i_rd_link.last;
   assign head_dwc   = from_slot ? slot_dwc_r[slot_rd_r]   : i_rd_link.dw_count;
@@ -462,53 +464,66 @@ module csw_egress
   end
 
   if (WIDE) begin : g_wide
-    assign cell_done = 1'b1;
-    assign beat_data = from_slot ? head_data : i_rd_data;
-    assign beat_dwen = dword_mask(head_dwc);
-    assign beat_sop  = head_first;
-    assign beat_eop  = head_last;
+    assign cell_done  = 1'b1;
+    assign upper_wait = 1'b0;
+    assign beat_data  = from_slot ? head_data : i_rd_data;
+    assign beat_dwen  = dword_mask(head_dwc);
+    assign beat_sop   = head_first;
+    assign beat_eop   = head_last;
   end else begin : g_narrow
     localparam int HALF_BITS = CELL_BITS / 2;
     localparam logic [DWC_W-1:0] HALF_DW = DWC_W'(CELL_DW / 2);
 
-    logic               upper_r;
-    logic               short_cell;
-    logic [DWC_W-1:0]   beat_dwc;
-    logic [CELL_DW-1:0] beat_mask;
+    logic                 upper_r;
+    logic [HALF_BITS-1:0] upper_data_r;
+    logic                 upper_last_r;
+    logic [DWC_W-1:0]     upper_dwc_r;
+    logic                 short_cell;
+    logic [DWC_W-1:0]     beat_dwc;
+    logic [CELL_DW-1:0]   beat_mask;
+    logic [HALF_BITS-1:0] head_lower;
+    logic [HALF_BITS-1:0] head_upper;
 
-    // A last cell of at most four dwords goes out in one beat. The upper
-    // half is pending only for the oldest skid cell.
+    // The upper half moves to its own register when the lower half is sent,
+    // which frees the skid cell one beat earlier. A last cell of at most four
+    // dwords goes out in one beat.
+    assign head_lower = from_slot ? head_data[HALF_BITS-1:0] : i_rd_data[HALF_BITS-1:0];
+    assign head_upper = from_slot ? head_data[CELL_BITS-1:HALF_BITS] : i_rd_data[CELL_BITS-1:HALF_BITS];
     assign short_cell = (head_dwc <= HALF_DW);
-    assign cell_done  = upper_r || short_cell;
-    assign beat_eop   = head_last && cell_done;
-    assign beat_dwc   = upper_r ? (head_dwc - HALF_DW)
-                                : (short_cell ? head_dwc : HALF_DW);
+    assign cell_done  = !upper_r;
+    assign upper_wait = upper_r;
+    assign beat_eop   = upper_r ? upper_last_r : (head_last && short_cell);
+    assign beat_dwc   = upper_r ? upper_dwc_r : (short_cell ? head_dwc : HALF_DW);
     assign beat_mask  = dword_mask(beat_dwc);
     assign beat_dwen  = beat_mask[BEAT_DW-1:0];
     assign beat_sop   = head_first && !upper_r;
-    assign beat_data  = !from_slot ? i_rd_data[HALF_BITS-1:0]
-                      : (upper_r ? head_data[CELL_BITS-1:HALF_BITS] : head_data[HALF_BITS-1:0]);
+    assign beat_data  = upper_r ? upper_data_r : head_lower;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         upper_r <= 1'b0;
       end else if (beat_load) begin
-        upper_r <= !cell_done;
+        upper_r <= !upper_r && !short_cell;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (beat_load && !upper_r) begin
+        upper_data_r <= head_upper;
+        upper_last_r <= head_last;
+        upper_dwc_r  <= head_dwc - HALF_DW;
       end
     end
 
     // verilator lint_off UNUSEDSIGNAL
-    // Enables above the beat width are always clear on a narrow port, and the
-    // upper half of a returning cell always waits in a skid cell
+    // Enables above the beat width are always clear on a narrow port
     logic [CELL_DW-BEAT_DW-1:0] mask_unused;
-    logic [HALF_BITS-1:0]       upper_unused;
-    assign mask_unused  = beat_mask[CELL_DW-1:BEAT_DW];
-    assign upper_unused = i_rd_data[CELL_BITS-1:HALF_BITS];
+    assign mask_unused = beat_mask[CELL_DW-1:BEAT_DW];
     // verilator lint_on UNUSEDSIGNAL
 
 `ifndef SYNTHESIS
-    a_upper_in_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      upper_r |-> from_slot);
+    a_upper_behind_lower : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      upper_r |-> out_valid_r && !out_eop_r);
 `endif
   end
 

@@ -97,6 +97,19 @@ module csw_store
   logic [SLOTS-1:0]                rd_access;
   logic [SLOTS-1:0]                rd_free;
   logic [SLOTS-1:0]                rd_gnt;
+  logic [SLOTS-1:0]                rd_skip;
+  logic [SLOTS-1:0][BANK_W-1:0]    owe_bank;
+
+  // Banks a writer takes this cycle, known before any reader pick
+  logic [BANKS-1:0][SLOTS-1:0]     bank_wr_req;
+  logic [BANKS-1:0]                bank_owed;
+  logic [BANKS-1:0]                bank_busy;
+  logic [BANKS-1:0]                bank_rd_owe;
+
+  // Free requests of the pair member not picked, served by idle banks
+  logic [SLOTS-1:0]                side_req;
+  logic [SLOTS-1:0][CELL_W-1:0]    side_cell;
+  logic [SLOTS-1:0]                side_gnt;
 
   // Pair members take turns, picked before the bank arbiters so the grant
   // stays in the request cycle. The turn passes only when the slot is granted.
@@ -132,12 +145,19 @@ module csw_store
 
     // Reader slot
     if (s == LAST) begin : g_rd_disc
-      assign rd_sel[s]  = 1'b0;
-      assign rd_req[s]  = disc_rd_req;
-      assign rd_cell[s] = disc_rd_cell;
-      assign rd_op[s]   = disc_rd_op;
+      assign rd_sel[s]   = 1'b0;
+      assign rd_skip[s]  = 1'b0;
+      assign owe_bank[s] = '0;
+      assign rd_req[s]   = disc_rd_req;
+      assign side_req[s]  = 1'b0;
+      assign side_cell[s] = '0;
+      assign rd_cell[s]  = disc_rd_cell;
+      assign rd_op[s]    = disc_rd_op;
     end else if (M1 >= 0) begin : g_rd_pair
       logic turn_r;
+      logic busy0;
+      logic busy1;
+      logic skip;
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
@@ -147,15 +167,32 @@ module csw_store
         end
       end
 
-      assign rd_sel[s]  = i_rd_req[M1] && (!i_rd_req[M0] || turn_r);
-      assign rd_req[s]  = i_rd_req[M0] || i_rd_req[M1];
-      assign rd_cell[s] = rd_sel[s] ? i_rd_cell[M1] : i_rd_cell[M0];
-      assign rd_op[s]   = rd_sel[s] ? i_rd_op[M1] : i_rd_op[M0];
+      // Pass over the preferred member when a writer holds its bank and the
+      // other member's bank is free. The cycle was lost to that member anyway,
+      // and its bank owes it the next cycle, so its wait does not grow.
+      assign busy0       = bank_busy[i_rd_cell[M0][BANK_W-1:0]];
+      assign busy1       = bank_busy[i_rd_cell[M1][BANK_W-1:0]];
+      assign skip        = i_rd_req[M0] && i_rd_req[M1]
+                        && (turn_r ? (busy1 && !busy0) : (busy0 && !busy1));
+      assign rd_skip[s]  = skip;
+      assign owe_bank[s] = turn_r ? i_rd_cell[M1][BANK_W-1:0] : i_rd_cell[M0][BANK_W-1:0];
+
+      assign rd_sel[s]   = i_rd_req[M1] && (!i_rd_req[M0] || (turn_r != skip));
+      assign side_req[s]  = i_rd_req[M0] && i_rd_req[M1]
+                         && ((rd_sel[s] ? i_rd_op[M0] : i_rd_op[M1]) == RD_FREE);
+      assign side_cell[s] = rd_sel[s] ? i_rd_cell[M0] : i_rd_cell[M1];
+      assign rd_req[s]   = i_rd_req[M0] || i_rd_req[M1];
+      assign rd_cell[s]  = rd_sel[s] ? i_rd_cell[M1] : i_rd_cell[M0];
+      assign rd_op[s]    = rd_sel[s] ? i_rd_op[M1] : i_rd_op[M0];
     end else begin : g_rd_one
-      assign rd_sel[s]  = 1'b0;
-      assign rd_req[s]  = i_rd_req[M0];
-      assign rd_cell[s] = i_rd_cell[M0];
-      assign rd_op[s]   = i_rd_op[M0];
+      assign rd_sel[s]   = 1'b0;
+      assign rd_skip[s]  = 1'b0;
+      assign owe_bank[s] = '0;
+      assign rd_req[s]   = i_rd_req[M0];
+      assign side_req[s]  = 1'b0;
+      assign side_cell[s] = '0;
+      assign rd_cell[s]  = i_rd_cell[M0];
+      assign rd_op[s]    = i_rd_op[M0];
     end
 
     assign wr_row[s]    = wr_cell[s][BANK_W+:ROW_W];
@@ -174,15 +211,20 @@ module csw_store
       end
     end
     for (int r = 0; r < PORTS; r++) begin
-      o_rd_gnt[r] = rd_gnt[port_slot(r)] && (rd_sel[port_slot(r)] == 1'(port_member(r)));
+      o_rd_gnt[r] = (rd_gnt[port_slot(r)] && (rd_sel[port_slot(r)] == 1'(port_member(r))))
+                 || (side_gnt[port_slot(r)] && (rd_sel[port_slot(r)] != 1'(port_member(r))));
     end
   end
 
   // ===========================================================================
   // Banks
   // ===========================================================================
-  logic [BANKS-1:0][SLOTS-1:0]     bank_wr_req;
   logic [BANKS-1:0][SLOTS-1:0]     bank_wr_gnt;
+  logic [BANKS-1:0][SLOTS-1:0]     bank_side_req;
+  logic [BANKS-1:0][SLOTS-1:0]     bank_side_pick;
+  logic [BANKS-1:0]                bank_side_free;
+  logic [BANKS-1:0][ROW_W-1:0]     bank_side_row;
+  logic [BANKS-1:0]                bank_side_gnt;
   logic [BANKS-1:0][SLOTS-1:0]     bank_rd_req;
   logic [BANKS-1:0][SLOTS-1:0]     bank_rd_gnt;
   logic [BANKS-1:0][CELL_BITS-1:0] bank_data;
@@ -194,8 +236,42 @@ module csw_store
     for (int b = 0; b < BANKS; b++) begin
       for (int s = 0; s < SLOTS; s++) begin
         bank_wr_req[b][s] = wr_req[s] && (wr_cell[s][BANK_W-1:0] == BANK_W'(b));
-        bank_rd_req[b][s] = rd_req[s] && (rd_cell[s][BANK_W-1:0] == BANK_W'(b));
       end
+      bank_busy[b] = (bank_wr_req[b] != '0) && !bank_owed[b];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_rd_owe[b] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        bank_rd_req[b][s] = rd_req[s] && (rd_cell[s][BANK_W-1:0] == BANK_W'(b));
+        bank_rd_owe[b]    = bank_rd_owe[b] || (rd_skip[s] && (owe_bank[s] == BANK_W'(b)));
+      end
+    end
+  end
+
+  // One side free per bank, lowest pair first
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_side_free[b] = 1'b0;
+      bank_side_row[b]  = '0;
+      bank_side_pick[b] = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        bank_side_req[b][s] = side_req[s] && (side_cell[s][BANK_W-1:0] == BANK_W'(b));
+        if (bank_side_req[b][s] && !bank_side_free[b]) begin
+          bank_side_free[b]    = 1'b1;
+          bank_side_row[b]     = side_cell[s][BANK_W+:ROW_W];
+          bank_side_pick[b][s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    side_gnt = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      side_gnt = side_gnt | (bank_side_pick[b] & {SLOTS{bank_side_gnt[b]}});
     end
   end
 
@@ -214,22 +290,27 @@ module csw_store
       .RSLOTS (SLOTS),
       .ROWS   (ROWS)
     ) u_bank (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_wr_req     (bank_wr_req[b]),
-      .i_wr_row     (wr_row),
-      .i_wr_data    (wr_data),
-      .i_wr_link    (wr_link),
-      .o_wr_gnt     (bank_wr_gnt[b]),
-      .i_rd_req     (bank_rd_req[b]),
-      .i_rd_row     (rd_row),
-      .i_rd_access  (rd_access),
-      .i_rd_free    (rd_free),
-      .o_rd_gnt     (bank_rd_gnt[b]),
-      .o_rd_data    (bank_data[b]),
-      .o_rd_link    (bank_link[b]),
-      .o_free_valid (bank_free_valid[b]),
-      .o_free_row   (bank_free_row[b])
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_wr_req      (bank_wr_req[b]),
+      .i_wr_row      (wr_row),
+      .i_wr_data     (wr_data),
+      .i_wr_link     (wr_link),
+      .o_wr_gnt      (bank_wr_gnt[b]),
+      .i_rd_req      (bank_rd_req[b]),
+      .i_rd_row      (rd_row),
+      .i_rd_access   (rd_access),
+      .i_rd_free     (rd_free),
+      .i_rd_owe      (bank_rd_owe[b]),
+      .o_rd_gnt      (bank_rd_gnt[b]),
+      .o_reader_owed (bank_owed[b]),
+      .i_side_free   (bank_side_free[b]),
+      .i_side_row    (bank_side_row[b]),
+      .o_side_gnt    (bank_side_gnt[b]),
+      .o_rd_data     (bank_data[b]),
+      .o_rd_link     (bank_link[b]),
+      .o_free_valid  (bank_free_valid[b]),
+      .o_free_row    (bank_free_row[b])
     );
   end
 
@@ -355,6 +436,9 @@ module csw_store
       if (rd_gnt[s] && rd_free[s]) begin
         freed_now[rd_cell[s][ID_W-1:0]] = 1'b1;
       end
+      if (side_gnt[s]) begin
+        freed_now[side_cell[s][ID_W-1:0]] = 1'b1;
+      end
     end
   end
 
@@ -383,7 +467,8 @@ module csw_store
       id_range_bad[s]   = (wr_req[s] && 32'(wr_cell[s]) >= CELLS)
                        || (rd_req[s] && 32'(rd_cell[s]) >= CELLS);
       read_unwritten[s] = rd_gnt[s] && rd_access[s] && !written_sh[rd_cell[s][ID_W-1:0]];
-      free_unowned[s]   = rd_gnt[s] && rd_free[s] && !owned_sh[rd_cell[s][ID_W-1:0]];
+      free_unowned[s]   = (rd_gnt[s] && rd_free[s] && !owned_sh[rd_cell[s][ID_W-1:0]])
+                       || (side_gnt[s] && !owned_sh[side_cell[s][ID_W-1:0]]);
     end
     for (int w = 0; w < NW; w++) begin
       write_unowned[w] = o_wr_gnt[w] && !i_wr_pop[w] && !owned_sh[i_wr_cell[w][ID_W-1:0]];
@@ -395,7 +480,7 @@ module csw_store
       end
     end
     for (int b = 0; b < BANKS; b++) begin
-      bank_free_bad[b] = bank_free_valid[b] != |(bank_rd_gnt[b] & rd_free);
+      bank_free_bad[b] = bank_free_valid[b] != (|(bank_rd_gnt[b] & rd_free) || bank_side_gnt[b]);
     end
   end
 

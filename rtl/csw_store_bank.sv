@@ -25,7 +25,14 @@ module csw_store_bank
   input  logic [RSLOTS-1:0][ROW_W-1:0]     i_rd_row,
   input  logic [RSLOTS-1:0]                i_rd_access,
   input  logic [RSLOTS-1:0]                i_rd_free,
+  input  logic                             i_rd_owe,
   output logic [RSLOTS-1:0]                o_rd_gnt,
+  output logic                             o_reader_owed,
+
+  // Free of a waiting pair member, taken only by an idle bank
+  input  logic                             i_side_free,
+  input  logic [ROW_W-1:0]                 i_side_row,
+  output logic                             o_side_gnt,
 
   output logic [CELL_BITS-1:0]             o_rd_data,
   output link_t                            o_rd_link,
@@ -43,6 +50,8 @@ module csw_store_bank
   // Writers go first, because an ingress holds only a few cells ahead of its
   // store write while every reader has a prefetch buffer. After a writer wins
   // over a waiting reader the readers take the next cycle, to bound their wait.
+  // A pair member passed over because a writer holds its bank (i_rd_owe) is
+  // owed the bank in the same way, as if it had requested and lost.
   logic              writer_any;
   logic              reader_any;
   logic [WSEL_W-1:0] writer_sel;
@@ -87,9 +96,11 @@ module csw_store_bank
     if (!i_rst_n) begin
       reader_owed_r <= 1'b0;
     end else begin
-      reader_owed_r <= reader_any && !reader_turn;
+      reader_owed_r <= (reader_any || i_rd_owe) && !reader_turn;
     end
   end
+
+  assign o_reader_owed = reader_owed_r;
 
   // ===========================================================================
   // Access mux
@@ -110,8 +121,9 @@ module csw_store_bank
   // ===========================================================================
   // Bank-local free
   // ===========================================================================
-  assign o_free_valid = reader_turn && i_rd_free[reader_sel];
-  assign o_free_row   = i_rd_row[reader_sel];
+  assign o_side_gnt   = i_side_free && !writer_any && !reader_any;
+  assign o_free_valid = (reader_turn && i_rd_free[reader_sel]) || o_side_gnt;
+  assign o_free_row   = o_side_gnt ? i_side_row : i_rd_row[reader_sel];
 
   // ===========================================================================
   // Cell and link RAMs
@@ -154,6 +166,10 @@ module csw_store_bank
     writer_any && !reader_owed_r |-> |o_wr_gnt);
   a_free_no_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_free_valid |-> !ram_we);
+  a_side_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_side_gnt |-> !ram_ce && o_wr_gnt == '0 && o_rd_gnt == '0);
+  a_owe_lost : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_owe |-> |o_wr_gnt);
 `endif
 
 endmodule
