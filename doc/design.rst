@@ -119,13 +119,8 @@ The slot's cell, data and link come from the chosen member through one 2:1
 multiplexer, and every bank has one 4:1 write multiplexer over the four
 writer slots.
 
-A free moves no data, so it needs neither the slot's multiplexer nor its
-return register. When both members request and the member not chosen asks
-for ``RD_FREE``, its free is granted as well if no writer or reader requests
-its bank in that cycle (one such free per bank, ports 1 and 2 first). At 95%
-of both links of a pair, the pick and the extra free recover about half of
-the slot cycles that were lost to writers and head frees. They cost about
-300 cells in the store.
+At 95% of both links of a pair, the pick avoids about a third of the slot
+cycles that were lost to writers. It costs about 90 cells in the store.
 
 Writers go first, round robin among the writer slots, because an ingress has
 only a few cells of buffering while a reader has its prefetch buffer. When a
@@ -714,7 +709,7 @@ One skid cell fewer would pace port 0 at two cells in three cycles, below
 its link rate of 0.82 cells per cycle. On ports 1 to 4 the spare skid cell
 and the upper-half register cover the grant waits of a paired slot. Without
 the upper-half register a cell counts one cycle longer, and two ports of one
-pair offered 95% of their links deliver 97% of the offered rate while port 0
+pair offered 95% of their links deliver 96% of the offered rate while port 0
 stalls for posted credits. The register costs about 260 cells per port.
 
 A head free takes the request port for one cycle, so a TLP sent at the full

@@ -106,11 +106,6 @@ module csw_store
   logic [BANKS-1:0]                bank_busy;
   logic [BANKS-1:0]                bank_rd_owe;
 
-  // Free requests of the pair member not picked, served by idle banks
-  logic [SLOTS-1:0]                side_req;
-  logic [SLOTS-1:0][CELL_W-1:0]    side_cell;
-  logic [SLOTS-1:0]                side_gnt;
-
   // Pair members take turns, picked before the bank arbiters so the grant
   // stays in the request cycle. The turn passes only when the slot is granted.
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
@@ -149,8 +144,6 @@ module csw_store
       assign rd_skip[s]  = 1'b0;
       assign owe_bank[s] = '0;
       assign rd_req[s]   = disc_rd_req;
-      assign side_req[s]  = 1'b0;
-      assign side_cell[s] = '0;
       assign rd_cell[s]  = disc_rd_cell;
       assign rd_op[s]    = disc_rd_op;
     end else if (M1 >= 0) begin : g_rd_pair
@@ -178,9 +171,6 @@ module csw_store
       assign owe_bank[s] = turn_r ? i_rd_cell[M1][BANK_W-1:0] : i_rd_cell[M0][BANK_W-1:0];
 
       assign rd_sel[s]   = i_rd_req[M1] && (!i_rd_req[M0] || (turn_r != skip));
-      assign side_req[s]  = i_rd_req[M0] && i_rd_req[M1]
-                         && ((rd_sel[s] ? i_rd_op[M0] : i_rd_op[M1]) == RD_FREE);
-      assign side_cell[s] = rd_sel[s] ? i_rd_cell[M0] : i_rd_cell[M1];
       assign rd_req[s]   = i_rd_req[M0] || i_rd_req[M1];
       assign rd_cell[s]  = rd_sel[s] ? i_rd_cell[M1] : i_rd_cell[M0];
       assign rd_op[s]    = rd_sel[s] ? i_rd_op[M1] : i_rd_op[M0];
@@ -189,8 +179,6 @@ module csw_store
       assign rd_skip[s]  = 1'b0;
       assign owe_bank[s] = '0;
       assign rd_req[s]   = i_rd_req[M0];
-      assign side_req[s]  = 1'b0;
-      assign side_cell[s] = '0;
       assign rd_cell[s]  = i_rd_cell[M0];
       assign rd_op[s]    = i_rd_op[M0];
     end
@@ -211,8 +199,7 @@ module csw_store
       end
     end
     for (int r = 0; r < PORTS; r++) begin
-      o_rd_gnt[r] = (rd_gnt[port_slot(r)] && (rd_sel[port_slot(r)] == 1'(port_member(r))))
-                 || (side_gnt[port_slot(r)] && (rd_sel[port_slot(r)] != 1'(port_member(r))));
+      o_rd_gnt[r] = rd_gnt[port_slot(r)] && (rd_sel[port_slot(r)] == 1'(port_member(r)));
     end
   end
 
@@ -220,11 +207,6 @@ module csw_store
   // Banks
   // ===========================================================================
   logic [BANKS-1:0][SLOTS-1:0]     bank_wr_gnt;
-  logic [BANKS-1:0][SLOTS-1:0]     bank_side_req;
-  logic [BANKS-1:0][SLOTS-1:0]     bank_side_pick;
-  logic [BANKS-1:0]                bank_side_free;
-  logic [BANKS-1:0][ROW_W-1:0]     bank_side_row;
-  logic [BANKS-1:0]                bank_side_gnt;
   logic [BANKS-1:0][SLOTS-1:0]     bank_rd_req;
   logic [BANKS-1:0][SLOTS-1:0]     bank_rd_gnt;
   logic [BANKS-1:0][CELL_BITS-1:0] bank_data;
@@ -248,30 +230,6 @@ module csw_store
         bank_rd_req[b][s] = rd_req[s] && (rd_cell[s][BANK_W-1:0] == BANK_W'(b));
         bank_rd_owe[b]    = bank_rd_owe[b] || (rd_skip[s] && (owe_bank[s] == BANK_W'(b)));
       end
-    end
-  end
-
-  // One side free per bank, lowest pair first
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      bank_side_free[b] = 1'b0;
-      bank_side_row[b]  = '0;
-      bank_side_pick[b] = '0;
-      for (int s = 0; s < SLOTS; s++) begin
-        bank_side_req[b][s] = side_req[s] && (side_cell[s][BANK_W-1:0] == BANK_W'(b));
-        if (bank_side_req[b][s] && !bank_side_free[b]) begin
-          bank_side_free[b]    = 1'b1;
-          bank_side_row[b]     = side_cell[s][BANK_W+:ROW_W];
-          bank_side_pick[b][s] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    side_gnt = '0;
-    for (int b = 0; b < BANKS; b++) begin
-      side_gnt = side_gnt | (bank_side_pick[b] & {SLOTS{bank_side_gnt[b]}});
     end
   end
 
@@ -304,9 +262,6 @@ module csw_store
       .i_rd_owe      (bank_rd_owe[b]),
       .o_rd_gnt      (bank_rd_gnt[b]),
       .o_reader_owed (bank_owed[b]),
-      .i_side_free   (bank_side_free[b]),
-      .i_side_row    (bank_side_row[b]),
-      .o_side_gnt    (bank_side_gnt[b]),
       .o_rd_data     (bank_data[b]),
       .o_rd_link     (bank_link[b]),
       .o_free_valid  (bank_free_valid[b]),
@@ -436,9 +391,6 @@ module csw_store
       if (rd_gnt[s] && rd_free[s]) begin
         freed_now[rd_cell[s][ID_W-1:0]] = 1'b1;
       end
-      if (side_gnt[s]) begin
-        freed_now[side_cell[s][ID_W-1:0]] = 1'b1;
-      end
     end
   end
 
@@ -467,8 +419,7 @@ module csw_store
       id_range_bad[s]   = (wr_req[s] && 32'(wr_cell[s]) >= CELLS)
                        || (rd_req[s] && 32'(rd_cell[s]) >= CELLS);
       read_unwritten[s] = rd_gnt[s] && rd_access[s] && !written_sh[rd_cell[s][ID_W-1:0]];
-      free_unowned[s]   = (rd_gnt[s] && rd_free[s] && !owned_sh[rd_cell[s][ID_W-1:0]])
-                       || (side_gnt[s] && !owned_sh[side_cell[s][ID_W-1:0]]);
+      free_unowned[s]   = rd_gnt[s] && rd_free[s] && !owned_sh[rd_cell[s][ID_W-1:0]];
     end
     for (int w = 0; w < NW; w++) begin
       write_unowned[w] = o_wr_gnt[w] && !i_wr_pop[w] && !owned_sh[i_wr_cell[w][ID_W-1:0]];
@@ -480,7 +431,7 @@ module csw_store
       end
     end
     for (int b = 0; b < BANKS; b++) begin
-      bank_free_bad[b] = bank_free_valid[b] != (|(bank_rd_gnt[b] & rd_free) || bank_side_gnt[b]);
+      bank_free_bad[b] = bank_free_valid[b] != |(bank_rd_gnt[b] & rd_free);
     end
   end
 

@@ -29,11 +29,6 @@ module csw_store_bank
   output logic [RSLOTS-1:0]                o_rd_gnt,
   output logic                             o_reader_owed,
 
-  // Free of a waiting pair member, taken only by an idle bank
-  input  logic                             i_side_free,
-  input  logic [ROW_W-1:0]                 i_side_row,
-  output logic                             o_side_gnt,
-
   output logic [CELL_BITS-1:0]             o_rd_data,
   output link_t                            o_rd_link,
 
@@ -121,9 +116,8 @@ module csw_store_bank
   // ===========================================================================
   // Bank-local free
   // ===========================================================================
-  assign o_side_gnt   = i_side_free && !writer_any && !reader_any;
-  assign o_free_valid = (reader_turn && i_rd_free[reader_sel]) || o_side_gnt;
-  assign o_free_row   = o_side_gnt ? i_side_row : i_rd_row[reader_sel];
+  assign o_free_valid = reader_turn && i_rd_free[reader_sel];
+  assign o_free_row   = i_rd_row[reader_sel];
 
   // ===========================================================================
   // Cell and link RAMs
@@ -166,8 +160,6 @@ module csw_store_bank
     writer_any && !reader_owed_r |-> |o_wr_gnt);
   a_free_no_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_free_valid |-> !ram_we);
-  a_side_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_side_gnt |-> !ram_ce && o_wr_gnt == '0 && o_rd_gnt == '0);
   a_owe_lost : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_owe |-> |o_wr_gnt);
 `endif
