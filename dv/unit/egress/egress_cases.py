@@ -154,6 +154,7 @@ class EgressEnv:
         self.read_log   = {}
         self.to_add     = 0
         self.add_cells  = None
+        self.credits    = None
 
     async def reset(self):
         dut = self.dut
@@ -207,6 +208,14 @@ class EgressEnv:
         store = self.store
         await FallingEdge(dut.i_clk)
         self.cycle += 1
+
+        # Partner credits, when a test drives them, change with the other inputs
+        if self.credits is not None:
+            hdr_inf, data_inf, hdr_avail, data_avail = self.credits
+            dut.i_tx_hdr_inf.value    = hdr_inf
+            dut.i_tx_data_inf.value   = data_inf
+            dut.i_tx_hdr_avail.value  = hdr_avail
+            dut.i_tx_data_avail.value = data_avail
 
         # New TLPs while the store has room for the largest
         if self.to_add and len(store.free) >= MAX_CELLS:
@@ -599,3 +608,29 @@ async def test_class_weights(dut):
     await env.run(20000)
     env.check_end()
     assert env.done == per_class * NUM_CLS
+
+
+@cocotb.test()
+async def test_exact_credits(dut):
+    """A head waits with one data credit too few and launches with exactly enough."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 9)
+    await env.reset()
+    one_header = sum(1 << (8 * c) for c in range(NUM_CLS))
+    for need in (1, 2, 16, 31, 32):
+        cls = need % NUM_CLS
+        tlp = env.add_tlp(cls=cls, cells=1)
+        tlp.tx_data = need
+        for avail, launch in ((need - 1, False), (need, True)):
+            env.credits = (0, 0, one_header, avail << (12 * cls))
+            for _ in range(30):
+                await env.step()
+                if tlp not in env.lists[cls]:
+                    break
+            launched = tlp not in env.lists[cls]
+            if launched != launch:
+                raise CheckError(f"TLP needing {need} data credits with {avail} available: "
+                                 f"{'launched' if launched else 'held'}")
+        env.credits = ((1 << NUM_CLS) - 1, (1 << NUM_CLS) - 1, 0, 0)
+        await env.run(2000)
+    env.check_end()
+    assert env.done == 5
