@@ -803,7 +803,58 @@ contents and data registers are not, and nothing reads them before writing.
 The behaviour seen at the ports is given in the interface specification,
 section 5.
 
-10. Limitations
+10. Area and Timing
+===================
+
+The area budget divides the 45,000-cell target of the default build among the
+units, from the floor that the bank multiplexers and the egress staging set.
+The measured figure of each unit is the hierarchical count of ``make size``:
+generic Yosys cells after ``synth -noabc``, with the fakeram macros as black
+boxes. ``make synth`` maps the flat design to ASAP7 cells and counts more,
+because a flop with an enable and a multiplexer each take two or three library
+cells, and ABC adds buffers for fanout. The budget and the figures are listed
+in the following table.
+
+============== ======= ======== =================================================
+Unit           Budget  Measured Largest parts
+============== ======= ======== =================================================
+``csw_ingress`` 10,000 26,582   Window comparator sets, about 420 cells per
+                                reachable bridge and four per port (about 8,600);
+                                write-buffer lanes sized for one-beat TLPs in
+                                every cycle
+``csw_store``  10,000  11,055   768 read-data flops, the read and write
+                                multiplexers of four banks, the pair picks
+``csw_egress`` 7,500   11,392   Cell buffers (four 256-bit entries on port 0,
+                                five 128-bit halves and the upper-half register
+                                on ports 1 to 4)
+``csw_queue``  4,000   6,738    Whole head descriptors (900 flops), posted counts
+                                (660 flops), the stamp stage
+``csw_fc``     3,000   6,069    Partner limits and consumed counts, 40 bits per
+                                class and port
+``csw_cfg``    5,500   5,883    Five Type 1 headers, capabilities not built
+``csw_err``    1,500   189      Local writer; flush and counters not built
+``csw_svc``    2,500   0        Not built
+Total          45,000  67,913
+============== ======= ======== =================================================
+
+The flat figure of ``make synth`` for the default build is 117,603
+standard cells with 4 fakeram7_256x256 and 16 fakeram7_256x32 macros, and
+116,083 for the minimum build. Both miss the target. The restructure took
+the design from 158,390 cells in the same hierarchical count. The ingress
+misses by the most, because every port compares the windows of four bridges
+at full width in each TLP's decode, and sharing that work among ports would
+change the per-TLP snapshot and the one-TLP-per-cycle intake.
+
+Timing is closed in the RTL at 600 MHz. Port inputs arrive with 30% of the
+period as input delay and outputs leave with 30% as output delay, so every
+port input feeds a register through little logic and every output comes from
+a flop. The egress registers ``i_link_up`` before its launch decision, the
+queue takes enqueues on registered state and stamps them one cycle later, and
+``i_deq`` only gates register loads. The worst setup slack at the slow corner
+after floorplan is +256 ps in the default build and +247 ps in the minimum
+build (``make synth``). Hold is not checked before the clock tree is built.
+
+11. Limitations
 ===============
 
 The following limitations of the design as built are known.
@@ -812,8 +863,16 @@ The following limitations of the design as built are known.
   loop is longer than about 270 cycles looks unstalled and does not grow.
 * Credits of TLPs received before a link-down that leave the store after the
   link is up again are counted into the new link's limit.
-* The next head of a list can take up to about ten cycles under heavy
-  descriptor bank contention (section 4).
+* One list launches at most every fourth cycle through the descriptor RAM
+  (every fifth for non-posted and completion lists), so a stream of one-beat
+  TLPs of one class to one port runs at a quarter of the beat rate (section
+  4).
+* Growth doubles the window of whichever class stalls first, so endpoints
+  writing upstream together do not share the pool evenly, and together they
+  fill about 88% of the upstream link (section 5).
+* Two ports of one pair, both at their full link rate, share one read slot
+  that cannot serve both, so port 0 stalls for posted credits in that pattern.
+  At 95% of each link a pair keeps up (section 2.2).
 * The link-down flush, error messages, error counters, the PCI Power
   Management and PCI Express capabilities, and the port services (hot-plug,
   INTx, broadcast and PM messages) are not built. Max_Payload_Size is fixed at

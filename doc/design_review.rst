@@ -263,13 +263,20 @@ The findings are listed in the following table.
        and port 0 stalls for posted credits about 4,000 cycles in 30,000. The
        pair's read slot must serve about 0.87 accesses per cycle, cell reads
        and head frees together, while port 0's cell writes take each bank
-       first.
+       first. The egress's five 128-bit halves covered the read loop only
+       with almost no grant wait.
      - major
-     - PAIR_FIX
-     - ``test_pair_link_rate`` and ``test_pair_link_rate_ports34``.
+     - When a writer takes the bank of the pair member whose turn it is and
+       the other member's bank is free, the other member goes first. The
+       narrow egress moves a cell's upper half into its own register when the
+       lower half is sent, which frees the skid cell one beat earlier. Both
+       pairs then deliver 100% of the offered 95% with no stall of port 0. At
+       both links' full rate port 0 still stalls (listed known failure).
+     - ``test_pair_link_rate`` and ``test_pair_link_rate_ports34``;
+       ``test_ar03_paired_returns`` at the full rate (listed known failure).
    * - IR-3
      - Four endpoints writing 512-byte posted writes upstream together fill
-       about 87% of the upstream link. The shared pool of 209 cells backs
+       about 88% of the upstream link. The shared pool of 209 cells backs
        about 15 posted headers across ports 1 to 4, against about 16 needed
        at a 320-cycle loop.
      - minor

@@ -195,6 +195,14 @@ run. ``make mutants`` applies each to its own copy of ``rtl/`` and runs the
 test named in its row. A build error or a wall-clock time-out is not a kill.
 The results are listed in the README.
 
+The area and timing restructure removed the lines of fifteen rows (M02, M04,
+M05, M07, M11, M13, M14, M15, M17, M18, M19, M20, M25, M29 and M30 of the
+first draw), which left the table, and a second draw added M29 to M43 from
+the restructured sources. The row of the local writer's reserved completion
+bit (M43) names the configuration unit test, which also runs the local
+writer's cases, instead of the whole top level that the draw picks for a unit
+without a testbench of its own.
+
 7. Planned Tests
 ================
 
