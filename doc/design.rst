@@ -710,7 +710,7 @@ table.
 Item                             Port 0         Ports 1 to 4
 ================================ ============== ==============
 Cells per cycle at stream rate   1              1/2
-Cycles a cell counts             2              3
+Cycles a cell counts             2              2
 Skid cells of 256 bits           3              2
 Upper-half register              none           128 bits
 Output register                  256 bits       128 bits
@@ -733,7 +733,9 @@ cell holds both halves for four cycles and its upper half for a fifth. With
 four halves of 128 bits a read then needs two free halves, which limits reads
 to two in every five cycles (0.40 cells per cycle). Five halves (two skid
 cells and the output register) and four entries on port 0 are therefore the
-least storage that meets the link rates.
+least storage that meets the link rates when every read is granted at once.
+The sixth half, the upper-half register, covers the grant waits of a paired
+slot.
 
 A head free takes the request port for one cycle, so a TLP sent at the full
 stream rate may be followed by one idle cycle. That is within the link rates
