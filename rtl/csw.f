@@ -23,5 +23,7 @@ csw_ingress.sv
 csw_egress.sv
 csw_cfg_bridge.sv
 csw_cfg.sv
+csw_err_report.sv
 csw_err.sv
+csw_rst.sv
 csw_top.sv

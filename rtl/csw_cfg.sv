@@ -13,6 +13,7 @@ module csw_cfg
 ) (
   input  logic                                   i_clk,
   input  logic                                   i_rst_n,
+  input  logic                                   i_sticky_rst_n,
 
   // Requests from ingress 0
   input  logic                                   i_req_valid,
@@ -26,7 +27,13 @@ module csw_cfg
 
   input  logic [NUM_PORTS-1:0]                   i_link_up,
   output bridge_cfg_t [NUM_PORTS-1:0]            o_bridge_cfg,
-  output logic [NUM_PORTS-1:0]                   o_hot_reset
+  output logic [NUM_PORTS-1:0]                   o_hot_reset,
+  output logic                                   o_up_sec_reset,
+
+  // Error controls, status and counters
+  output bridge_err_cfg_t [NUM_PORTS-1:0]        o_err_cfg,
+  input  bridge_err_set_t [NUM_PORTS-1:0]        i_err_set,
+  input  err_cnt_t [NUM_PORTS-1:0]               i_err_cnt
 );
 
   // ===========================================================================
@@ -84,15 +91,15 @@ module csw_cfg
       .i_rd_reg         (rd_reg_r),
       .o_rd_data        (rd_data[b]),
       // Error status is set by containment, which is not built yet
-      .i_status_set     (16'h0000),
-      .i_sec_status_set (16'h0000),
+      .i_status_set     (i_err_set[b].status),
+      .i_sec_status_set (i_err_set[b].sec_status),
       .o_cfg            (o_bridge_cfg[b]),
       .o_sec_bus_reset  (sec_bus_reset[b])
     );
   end
 
-  // The upstream bridge's own Secondary Bus Reset has no effect yet
-  assign o_hot_reset = {sec_bus_reset[NUM_PORTS-1:1], 1'b0};
+  assign o_hot_reset    = {sec_bus_reset[NUM_PORTS-1:1], 1'b0};
+  assign o_up_sec_reset = sec_bus_reset[0];
 
   // ===========================================================================
   // Upstream bus number
@@ -195,10 +202,25 @@ module csw_cfg
 
   assign o_cpl_valid = (state_r == S_CPL);
 
-  // Slot registers, link state and the upstream bus reset are consumed by the
-  // PCI Express capability and the port services, which are not built yet
+  // ===========================================================================
+  // Error controls
+  // ===========================================================================
+  always_comb begin
+    for (int b = 0; b < NUM_PORTS; b++) begin
+      o_err_cfg[b]                = '0;
+      o_err_cfg[b].bdf            = (b == 0) ? {own_bus_r, 8'h00}
+                                             : {o_bridge_cfg[0].sec_bus, 5'(b - 1), 3'd0};
+      o_err_cfg[b].serr_en        = o_bridge_cfg[b].serr_en;
+      o_err_cfg[b].parity_resp    = o_bridge_cfg[b].parity_resp;
+      o_err_cfg[b].bc_serr_en     = o_bridge_cfg[b].bc_serr_en;
+    end
+  end
+
+  // Capabilities, counters and the sticky reset are not placed yet
   logic unused_ok;
-  assign unused_ok = HOTPLUG_EN ^ (^i_link_up) ^ sec_bus_reset[0];
+  assign unused_ok = HOTPLUG_EN ^ (^i_link_up) ^ i_sticky_rst_n ^ (^i_err_cnt)
+                   ^ (^{i_err_set[0].dev_status, i_err_set[1].dev_status, i_err_set[2].dev_status,
+                        i_err_set[3].dev_status, i_err_set[4].dev_status});
 
   // ===========================================================================
   // Assertions

@@ -154,6 +154,7 @@ module csw_cfg_bridge
     // 512 bytes until the PCI Express capability holds Max_Payload_Size
     o_cfg.mps         = 3'b010;
     o_cfg.d3hot       = 1'b0;
+    o_cfg.bc_serr_en  = value[REG_INTR][17];
   end
 
   assign o_sec_bus_reset = value[REG_INTR][22];

@@ -49,7 +49,16 @@ module csw_egress
   output logic [BEAT_DW*32-1:0]                  o_tx_data,
   output logic [BEAT_DW-1:0]                     o_tx_dwen,
   output logic                                   o_tx_sop,
-  output logic                                   o_tx_eop
+  output logic                                   o_tx_eop,
+
+  // Link-down flush
+  input  logic                                   i_flush,
+  output logic                                   o_idle,
+  output logic                                   o_drop_valid,
+  output logic [1:0]                             o_drop_cls,
+  output logic                                   o_ur_valid,
+  input  logic                                   i_ur_ready,
+  output ur_req_t                                o_ur
 );
 
   // ===========================================================================
@@ -688,6 +697,18 @@ module csw_egress
   logic unused_inputs;
   assign unused_inputs = ^{i_head_desc, launch_desc, i_rd_link.next0, i_rd_valid, tlp_valid};
   // verilator lint_on UNUSEDSIGNAL
+
+  // ===========================================================================
+  // Link-down flush
+  // ===========================================================================
+  assign o_idle       = 1'b0;
+  assign o_drop_valid = 1'b0;
+  assign o_drop_cls   = '0;
+  assign o_ur_valid   = 1'b0;
+  assign o_ur         = '0;
+
+  logic unused_flush;
+  assign unused_flush = i_flush ^ i_ur_ready;
 
   // ===========================================================================
   // Assertions

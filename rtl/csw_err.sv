@@ -7,6 +7,7 @@ module csw_err
 (
   input  logic                                   i_clk,
   input  logic                                   i_rst_n,
+  input  logic                                   i_sticky_rst_n,
 
   // Completions from csw_cfg
   input  logic                                   i_cpl_valid,
@@ -45,7 +46,26 @@ module csw_err
   input  ing_evt_t [NUM_PORTS-1:0]               i_ing_evt,
   input  logic [CELL_W:0]                        i_free_count,
   input  logic [NUM_PORTS-1:0]                   i_link_up,
-  output logic [NUM_PORTS-1:0]                   o_link_enable
+  output logic [NUM_PORTS-1:0]                   o_link_enable,
+
+  // Link-down flush
+  input  logic [NUM_PORTS-1:0]                   i_ur_valid,
+  output logic [NUM_PORTS-1:0]                   o_ur_ready,
+  input  ur_req_t [NUM_PORTS-1:0]                i_ur,
+  input  logic [NUM_PORTS-1:0]                   i_drop_valid,
+  input  logic [NUM_PORTS-1:0][1:0]              i_drop_cls,
+  output logic [NUM_PORTS-1:0]                   o_flush,
+  input  logic [NUM_PORTS-1:0]                   i_egr_idle,
+  input  logic [NUM_PORTS-1:0]                   i_port_empty,
+  input  logic [NUM_PORTS-1:0]                   i_ing_busy,
+  input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]    i_ing_route_up,
+  input  logic [NUM_PORTS-1:0]                   i_rx_idle,
+  output logic [NUM_PORTS-1:0]                   o_fc_restart,
+
+  // Error controls, status and counters
+  input  bridge_err_cfg_t [NUM_PORTS-1:0]        i_err_cfg,
+  output bridge_err_set_t [NUM_PORTS-1:0]        o_err_set,
+  output err_cnt_t [NUM_PORTS-1:0]               o_err_cnt
 );
 
   // ===========================================================================
@@ -173,13 +193,43 @@ module csw_err
 
   assign o_link_enable = {NUM_PORTS{link_enable_r}};
 
+  // ===========================================================================
+  // Error reporting
+  // ===========================================================================
+  logic     msg_valid;
+  msg_gen_t msg;
+
+  csw_err_report u_report (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_sticky_rst_n (i_sticky_rst_n),
+    .i_ing_evt      (i_ing_evt),
+    .i_drop_valid   (i_drop_valid),
+    .i_drop_cls     (i_drop_cls),
+    .i_flush_ur     ('0),
+    .i_err_cfg      (i_err_cfg),
+    .o_err_set      (o_err_set),
+    .o_err_cnt      (o_err_cnt),
+    .o_msg_valid    (msg_valid),
+    .i_msg_ready    (1'b0),
+    .o_msg          (msg)
+  );
+
+  // ===========================================================================
+  // Link-down flush
+  // ===========================================================================
+  assign o_ur_ready   = '0;
+  assign o_flush      = '0;
+  assign o_fc_restart = '0;
+
   // Completions are written into the request's own cell, so no local cell is
-  // drawn yet. Events, free count and link state feed containment, which is
-  // not built yet.
+  // drawn yet. The flush inputs and messages are not used yet.
   logic unused_ok;
-  assign unused_ok = (^i_pre_cell) ^ i_pre_valid ^ i_disc_ready ^ (^i_ing_evt)
+  assign unused_ok = (^i_pre_cell) ^ i_pre_valid ^ i_disc_ready
                    ^ (^i_free_count) ^ (^i_link_up) ^ (^i_egr_ret_valid)
-                   ^ (^i_egr_ret_src) ^ (^i_egr_ret_data);
+                   ^ (^i_egr_ret_src) ^ (^i_egr_ret_data) ^ (^i_ur_valid) ^ (^i_ur)
+                   ^ (^i_egr_idle) ^ (^i_port_empty) ^ (^i_ing_busy) ^ (^i_ing_route_up)
+                   ^ (^i_rx_idle) ^ msg_valid ^ (^msg);
 
   // ===========================================================================
   // Assertions

@@ -44,7 +44,11 @@ module csw_fc
   output logic [PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0]  o_tx_data_avail,
   input  logic [PORTS-1:0]                            i_tx_cons_valid,
   input  logic [PORTS-1:0][1:0]                       i_tx_cons_cls,
-  input  logic [PORTS-1:0][TLP_DCRED_W-1:0]           i_tx_cons_data
+  input  logic [PORTS-1:0][TLP_DCRED_W-1:0]           i_tx_cons_data,
+
+  // Link-down flush
+  output logic [PORTS-1:0]                            o_rx_idle,
+  input  logic [PORTS-1:0]                            i_restart
 );
 
   // ===========================================================================
@@ -376,6 +380,14 @@ module csw_fc
       .o_data_avail (o_tx_data_avail[p])
     );
   end
+
+  // ===========================================================================
+  // Receive idle and restart
+  // ===========================================================================
+  assign o_rx_idle = '0;
+
+  logic unused_restart;
+  assign unused_restart = ^i_restart;
 
   // ===========================================================================
   // Assertions

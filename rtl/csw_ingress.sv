@@ -63,7 +63,11 @@ module csw_ingress
   input  logic                                   i_cfg_ready,
   output cfg_req_t                               o_cfg_req,
 
-  output ing_evt_t                               o_evt
+  output ing_evt_t                               o_evt,
+
+  // Pipeline occupancy, for the link-down flush
+  output logic                                   o_busy,
+  output logic [NUM_PORTS-1:0]                   o_route_up
 );
 
   localparam int HALVES  = CELL_DW / BEAT_DW;
@@ -759,6 +763,12 @@ module csw_ingress
 
   logic unused_fields;
   assign unused_fields = head.known ^ cfg_r.request;
+
+  // ===========================================================================
+  // Pipeline occupancy
+  // ===========================================================================
+  assign o_busy     = 1'b1;
+  assign o_route_up = '1;
 
   // ===========================================================================
   // Assertions

@@ -24,7 +24,10 @@ module csw_queue
   output logic [PORTS-1:0][NUM_CLS-1:0]      o_head_valid,
   output logic [PORTS-1:0][NUM_CLS-1:0]      o_head_eligible,
   output desc_t [PORTS-1:0][NUM_CLS-1:0]     o_head_desc,
-  input  logic [PORTS-1:0][NUM_CLS-1:0]      i_deq
+  input  logic [PORTS-1:0][NUM_CLS-1:0]      i_deq,
+
+  // Link-down flush
+  output logic [PORTS-1:0]                   o_port_empty
 );
 
   // ===========================================================================
@@ -667,6 +670,11 @@ module csw_queue
       end
     end
   end
+
+  // ===========================================================================
+  // Port occupancy
+  // ===========================================================================
+  assign o_port_empty = '0;
 
   // ===========================================================================
   // Assertions

@@ -431,6 +431,50 @@ module csw_top
   ing_evt_t [NUM_PORTS-1:0]                        ing_evt;
   logic [CELL_W:0]                                 free_count;
 
+  // Link-down flush
+  logic [NUM_PORTS-1:0]                            flush;
+  logic [NUM_PORTS-1:0]                            egr_idle;
+  logic [NUM_PORTS-1:0]                            drop_valid;
+  logic [NUM_PORTS-1:0][1:0]                       drop_cls;
+  logic [NUM_PORTS-1:0]                            ur_valid;
+  logic [NUM_PORTS-1:0]                            ur_ready;
+  ur_req_t [NUM_PORTS-1:0]                         ur_req;
+  logic [NUM_PORTS-1:0]                            port_empty;
+  logic [NUM_PORTS-1:0]                            ing_busy;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]             ing_route_up;
+  logic [NUM_PORTS-1:0]                            rx_idle;
+  logic [NUM_PORTS-1:0]                            fc_restart;
+
+  // Error controls, status and counters
+  bridge_err_cfg_t [NUM_PORTS-1:0]                 err_cfg;
+  bridge_err_set_t [NUM_PORTS-1:0]                 err_set;
+  err_cnt_t [NUM_PORTS-1:0]                        err_cnt;
+
+  // Resets
+  logic                                            rst_n_core;
+  logic                                            up_hot_reset;
+  logic                                            up_sec_reset;
+  logic [NUM_PORTS-1:0]                            sec_reset;
+
+  // ===========================================================================
+  // Core reset
+  // ===========================================================================
+  csw_rst u_rst (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_up_link_up   (link_up[0]),
+    .o_rst_n_core   (rst_n_core),
+    .o_up_hot_reset (up_hot_reset)
+  );
+
+  // Port 0 is never flushed, because its link-down resets the core
+  logic flush_unused;
+  assign flush_unused = flush[0];
+
+  // Hot reset of ports 1 to 4 from their own bridge, the upstream bridge's
+  // Secondary Bus Reset, or the upstream link going down
+  assign hot_reset = sec_reset | {{(NUM_PORTS - 1){up_sec_reset || up_hot_reset}}, 1'b0};
+
   // ===========================================================================
   // Ingress
   // ===========================================================================
@@ -439,7 +483,7 @@ module csw_top
     .BEAT_DW (UP_DW)
   ) u_ingress_up (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n_core),
       .i_rx_valid   (rx_valid[0]),
       .o_rx_ready   (rx_ready[0]),
       .i_rx_data    (up_rx_data),
@@ -477,7 +521,9 @@ module csw_top
       .o_cfg_valid  (cfg_valid),
       .i_cfg_ready  (cfg_ready),
       .o_cfg_req    (cfg_req),
-      .o_evt        (ing_evt[0])
+      .o_evt        (ing_evt[0]),
+      .o_busy       (ing_busy[0]),
+      .o_route_up   (ing_route_up[0])
   );
 
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_ingress_dn
@@ -489,7 +535,7 @@ module csw_top
       .BEAT_DW (DN_DW)
     ) u_ingress (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n_core),
       .i_rx_valid   (rx_valid[p]),
       .o_rx_ready   (rx_ready[p]),
       .i_rx_data    (dn_rx_data[p-1]),
@@ -527,7 +573,9 @@ module csw_top
       .o_cfg_valid  (cfg_valid_unused),
       .i_cfg_ready  (1'b0),
       .o_cfg_req    (cfg_req_unused),
-      .o_evt        (ing_evt[p])
+      .o_evt        (ing_evt[p]),
+      .o_busy       (ing_busy[p]),
+      .o_route_up   (ing_route_up[p])
     );
   end
 
@@ -540,7 +588,7 @@ module csw_top
     .BANKS (NUM_BANKS)
   ) u_store (
     .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
+    .i_rst_n      (rst_n_core),
     .o_pre_cell   (pre_cell),
     .o_pre_valid  (pre_valid),
     .i_wr_req     (wr_req),
@@ -573,7 +621,7 @@ module csw_top
     .BANKS (NUM_BANKS)
   ) u_queue (
     .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
+    .i_rst_n         (rst_n_core),
     .i_enq_valid     (enq_valid),
     .o_enq_ready     (enq_ready),
     .i_enq_port      (enq_port),
@@ -582,7 +630,8 @@ module csw_top
     .o_head_valid    (head_valid),
     .o_head_eligible (head_eligible),
     .o_head_desc     (head_desc),
-    .i_deq           (deq)
+    .i_deq           (deq),
+    .o_port_empty    (port_empty)
   );
 
   // ===========================================================================
@@ -592,7 +641,7 @@ module csw_top
     .PORTS (NUM_PORTS)
   ) u_fc (
     .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
+    .i_rst_n         (rst_n_core),
     .i_link_up       (link_up),
     .o_cl_hdr        (cl_hdr),
     .o_cl_data       (cl_data),
@@ -620,7 +669,9 @@ module csw_top
     .o_tx_data_avail (tx_data_avail),
     .i_tx_cons_valid (tx_cons_valid),
     .i_tx_cons_cls   (tx_cons_cls),
-    .i_tx_cons_data  (tx_cons_data)
+    .i_tx_cons_data  (tx_cons_data),
+    .o_rx_idle       (rx_idle),
+    .i_restart       (fc_restart)
   );
 
   // ===========================================================================
@@ -631,7 +682,7 @@ module csw_top
     .BEAT_DW (UP_DW)
   ) u_egress_up (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_core),
       .i_head_valid    (head_valid[0]),
       .i_head_eligible (head_eligible[0]),
       .i_head_desc     (head_desc[0]),
@@ -661,7 +712,14 @@ module csw_top
       .o_tx_data       (up_tx_data),
       .o_tx_dwen       (up_tx_dwen),
       .o_tx_sop        (tx_sop[0]),
-      .o_tx_eop        (tx_eop[0])
+      .o_tx_eop        (tx_eop[0]),
+      .i_flush         (1'b0),
+      .o_idle          (egr_idle[0]),
+      .o_drop_valid    (drop_valid[0]),
+      .o_drop_cls      (drop_cls[0]),
+      .o_ur_valid      (ur_valid[0]),
+      .i_ur_ready      (ur_ready[0]),
+      .o_ur            (ur_req[0])
   );
 
   for (genvar p = 1; p < NUM_PORTS; p++) begin : g_egress_dn
@@ -670,7 +728,7 @@ module csw_top
       .BEAT_DW (DN_DW)
     ) u_egress (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n_core),
       .i_head_valid    (head_valid[p]),
       .i_head_eligible (head_eligible[p]),
       .i_head_desc     (head_desc[p]),
@@ -700,7 +758,14 @@ module csw_top
       .o_tx_data       (dn_tx_data[p-1]),
       .o_tx_dwen       (dn_tx_dwen[p-1]),
       .o_tx_sop        (tx_sop[p]),
-      .o_tx_eop        (tx_eop[p])
+      .o_tx_eop        (tx_eop[p]),
+      .i_flush         (flush[p]),
+      .o_idle          (egr_idle[p]),
+      .o_drop_valid    (drop_valid[p]),
+      .o_drop_cls      (drop_cls[p]),
+      .o_ur_valid      (ur_valid[p]),
+      .i_ur_ready      (ur_ready[p]),
+      .o_ur            (ur_req[p])
     );
   end
 
@@ -711,8 +776,9 @@ module csw_top
     .HOTPLUG_EN (HOTPLUG_EN),
     .INTX_EN    (INTX_EN)
   ) u_cfg (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
+    .i_clk          (i_clk),
+    .i_rst_n        (rst_n_core),
+    .i_sticky_rst_n (i_rst_n),
     .i_req_valid  (cfg_valid),
     .o_req_ready  (cfg_ready),
     .i_req        (cfg_req),
@@ -720,8 +786,12 @@ module csw_top
     .i_cpl_ready  (cpl_ready),
     .o_cpl        (cpl_gen),
     .i_link_up    (link_up),
-    .o_bridge_cfg (bridge_cfg),
-    .o_hot_reset  (hot_reset)
+    .o_bridge_cfg   (bridge_cfg),
+    .o_hot_reset    (sec_reset),
+    .o_up_sec_reset (up_sec_reset),
+    .o_err_cfg      (err_cfg),
+    .i_err_set      (err_set),
+    .i_err_cnt      (err_cnt)
   );
 
   // ===========================================================================
@@ -729,7 +799,8 @@ module csw_top
   // ===========================================================================
   csw_err u_err (
     .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
+    .i_rst_n         (rst_n_core),
+    .i_sticky_rst_n  (i_rst_n),
     .i_cpl_valid     (cpl_valid),
     .o_cpl_ready     (cpl_ready),
     .i_cpl           (cpl_gen),
@@ -757,7 +828,22 @@ module csw_top
     .i_ing_evt       (ing_evt),
     .i_free_count    (free_count),
     .i_link_up       (link_up),
-    .o_link_enable   (link_enable)
+    .o_link_enable   (link_enable),
+    .i_ur_valid      (ur_valid),
+    .o_ur_ready      (ur_ready),
+    .i_ur            (ur_req),
+    .i_drop_valid    (drop_valid),
+    .i_drop_cls      (drop_cls),
+    .o_flush         (flush),
+    .i_egr_idle      (egr_idle),
+    .i_port_empty    (port_empty),
+    .i_ing_busy      (ing_busy),
+    .i_ing_route_up  (ing_route_up),
+    .i_rx_idle       (rx_idle),
+    .o_fc_restart    (fc_restart),
+    .i_err_cfg       (err_cfg),
+    .o_err_set       (err_set),
+    .o_err_cnt       (err_cnt)
   );
 
   // ===========================================================================

@@ -118,7 +118,8 @@ CPL_GEN = [("head_cell", 10), ("port", 3), ("cpl_id", 16), ("status", 3), ("with
 BRIDGE_CFG = [("io_en", 1), ("mem_en", 1), ("bus_master", 1), ("serr_en", 1),
               ("parity_resp", 1), ("pri_bus", 8), ("sec_bus", 8), ("sub_bus", 8),
               ("io_base", 20), ("io_limit", 20), ("mem_base", 12), ("mem_limit", 12),
-              ("pref_base", 44), ("pref_limit", 44), ("mps", 3), ("d3hot", 1)]
+              ("pref_base", 44), ("pref_limit", 44), ("mps", 3), ("d3hot", 1),
+              ("bc_serr_en", 1)]
 
 DESC = [("cell0", 10), ("cell1", 10), ("dwords", 8), ("tx_data", 6), ("ro", 1),
         ("stamp_src", 3), ("stamp", 11), ("ret_src", 3), ("ret_cls", 2), ("ret_data", 6)]

@@ -22,6 +22,9 @@ class CfgEnv:
     async def start(self):
         cocotb.start_soon(Clock(self.dut.i_clk, 1666, unit="ps").start())
         self.dut.i_rst_n.value = 0
+        self.dut.i_sticky_rst_n.value = 0
+        self.dut.i_err_set.value = 0
+        self.dut.i_err_cnt.value = 0
         self.dut.i_req_valid.value = 0
         self.dut.i_req.value = 0
         self.dut.i_cpl_ready.value = 0
@@ -29,6 +32,7 @@ class CfgEnv:
         for _ in range(4):
             await RisingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
+        self.dut.i_sticky_rst_n.value = 1
         await RisingEdge(self.dut.i_clk)
 
     def bridge(self, index: int) -> dict:

@@ -36,7 +36,9 @@ async def test_write_then_enqueue(dut):
     dut.i_rst_n.value = 0
     for name in ("i_cpl_valid", "i_cpl", "i_pre_cell", "i_pre_valid", "i_wr_gnt", "i_disc_ready",
                  "i_enq_ready", "i_egr_ret_valid", "i_egr_ret_src", "i_egr_ret_data",
-                 "i_ing_evt", "i_free_count", "i_link_up"):
+                 "i_ing_evt", "i_free_count", "i_link_up", "i_sticky_rst_n", "i_ur_valid",
+                 "i_ur", "i_drop_valid", "i_drop_cls", "i_egr_idle", "i_port_empty",
+                 "i_ing_busy", "i_ing_route_up", "i_rx_idle", "i_err_cfg"):
         getattr(dut, name).value = 0
     await RisingEdge(dut.i_clk)
     await ReadOnly()
@@ -44,6 +46,7 @@ async def test_write_then_enqueue(dut):
     for _ in range(3):
         await RisingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
+    dut.i_sticky_rst_n.value = 1
     await RisingEdge(dut.i_clk)
     await ReadOnly()
     assert int(dut.o_link_enable.value) == 0b11111

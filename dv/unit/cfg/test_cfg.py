@@ -23,5 +23,5 @@ def test_cfg(intx_en):
 
 
 def test_err():
-    failures = run_unit("err", "csw_err", ["csw_pkg.sv", "csw_err.sv"], "err_cases", CASE_DIR)
+    failures = run_unit("err", "csw_err", ["csw_pkg.sv", "csw_err_report.sv", "csw_err.sv"], "err_cases", CASE_DIR)
     assert not failures, "\n".join(failures)

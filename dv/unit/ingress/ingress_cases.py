@@ -18,7 +18,7 @@ from unit_run import BRIDGE_CFG, CFG_REQ, DESC, LINK, pack, unpack
 PORTS      = 5
 P, NP, CPL = 0, 1, 2
 CELL_DW    = 8
-EVT_BITS   = ["poisoned", "cpl_drop", "ur_posted", "ur_np", "overflow", "malformed"]   # lsb first
+EVT_BITS   = ["sys_err_rx", "poisoned_cpl", "poisoned", "cpl_drop", "ur_posted", "ur_np", "overflow", "malformed"]   # lsb first
 UP_BUS     = 0x10
 INT_BUS    = 0x11
 
