@@ -441,6 +441,58 @@ expected result. Port numbers are those of the switch.
     t+3. Expected: B is eligible when it is head in t+4. Seen: the variant
     without the departure of the load cycle left B ineligible for ever.
 
+The tests that reproduce each counterexample are listed in the following
+table. A queue unit test drives the queue's ports cycle by cycle and follows
+the trace's timing exactly. A top-level test drives the ports of ``csw_top``
+with raw TLPs. The class that must wait is held by the link model, whose
+partner advertises one header in that class, spent first by a TLP from port
+4, and then returns one header at each grant of the test. A launch is timed
+by the grant and seen as the first ``tx_valid``, 4 cycles after the launch.
+An enqueue is timed by the TLP's last beat, 4 cycles earlier on an idle path
+(design specification, section 4.5). Each top-level test measures the delay
+from a grant to its launch in a first round, sweeps the injection over the
+cycles around the trace's spacing and records the spacings reached. Which
+cell a freed head returns to the free list cannot be chosen at the top level,
+so the immediate reuse of counterexamples 1 and 10 is left to the queue unit
+tests and to chance.
+
+====== =========================== ================================================ ===========================
+Number Queue unit test             Top-level test                                   Spacings reached (seed 1)
+====== =========================== ================================================ ===========================
+1      ``enqueue_dequeue_spacing`` ``test_cex01_bypass_at_dequeue``, and on the     B enqueued 4 cycles before
+                                   other lists ``test_dr03_back_to_back_one_list``  to 5 after A's launch, one
+                                                                                    to three heads queued
+2      ``stamp_after_credit_wait`` ``test_cex02_request_after_posted_passes``       Request launched 1 to 3
+                                                                                    and 5 to 8 cycles after
+                                                                                    the write
+3, 4   none                        Need the link-down flush, planned
+5, 6   ``borrowed_stamp``, stamps  Need the link-down flush, planned
+       only
+7, 8   none                        Need the link-down flush, planned
+9      none, credits lie outside   ``test_cex09_credit_seen_at_once``               B enqueued 4 cycles before
+       the queue                                                                    to 5 after A's launch
+10     none                        ``test_cex10_write_over_entry_to_read``          Three enqueues within 0 to
+                                                                                    6 cycles of the launch, on
+                                                                                    each list
+11     none                        ``test_cex11_departure_while_read_leaves_macro`` W launched 1, 2, 3, 5 and 6
+                                                                                    cycles after A
+12     none                        ``test_cex12_equality_on_read_path``             W enqueued 3 cycles before
+                                                                                    to 4 after A's launch
+13     none                        ``test_cex13_departure_at_head_load``            W launched 1, 2, 3, 5 and 6
+                                                                                    cycles after A
+====== =========================== ================================================ ===========================
+
+The top-level tests send from port 0 most TLPs that a trace gives to one
+downstream port, because a downstream port's receive window starts at one
+posted and one completion header and returns only after a credit loop.
+Counterexample 2 keeps port 1 as the requester. Counterexamples 11 and 12
+take A from port 2 and W and B from port 0, and counterexample 13 sends A, W
+and B from port 0. Counterexample 10 takes A, B and C from port 0, X from
+port 2, and Y from port 2 on the non-posted list and from port 1 on the
+others. The waiting head of counterexamples 11 to 13 must
+launch within 20 cycles of the cycle its eligibility allows, and every test
+fails by time-out if a head is stranded or never becomes eligible.
+
 9. Limits
 =========
 

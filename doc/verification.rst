@@ -51,7 +51,9 @@ Invariant                                  Check
 No TLP lost or duplicated                  Scoreboard match and end-of-test check in every
                                            top-level test; store conservation assertions
 The ordering table holds for every pair    Scoreboard ordering check on every transmitted TLP;
-of ports                                   queue unit test against its model; ordering models
+of ports                                   a directed test of every row with the blocking class
+                                           held; queue unit test against its model; ordering
+                                           models
 No credit is overdrawn                     Link-layer model check on every transmitted TLP;
                                            flow-control assertions
 Every non-posted request is forwarded or   Scoreboard end-of-test check
@@ -103,6 +105,17 @@ Module                   Contents
                          95% of each link. Writes cut by link-down after 2 to 4 cells and
                          payloads shorter than their Length, on every downstream port.
                          Idle latency of the peer, read and completion paths
+``test_ordering_cases``  Every row of the ordering table, with A and B sent from port 0
+                         and a TLP of B's class from port 2 to port 3, while port 3's
+                         partner holds A's class (or B's) for 600 cycles. Each row's
+                         outcome is forced, a completion with Relaxed Ordering passes a
+                         held write, and a completion and a later read leave in both
+                         orders. Counterexamples 1, 2 and 9 to 13 of the ordering models,
+                         each swept over the cycles around its trace. Enqueues from 4
+                         cycles before to 5 after a dequeue on every list, with one to
+                         three heads queued. A random mix of odd data credits, 4-dword
+                         headers and digests held for port 3 until every sender's window
+                         and the shared pool are spent, then released
 ======================== ===============================================================
 
 4. Targets
@@ -143,10 +156,70 @@ Test                                     Figure                                 
 ``test_idle_latency_more_paths``         Idle latency of every path it measures       10 cycles
 ======================================== ============================================ =========
 
+The starvation tests hold one class of one port for at least 20,000 cycles
+after the partner's last header is spent, and require that every other listed
+flow moves in each quarter of that window and that no TLP of the held class is
+sent. The rates the other flows keep over the window are printed by
+``make test`` as the ``TARGET starvation`` lines and are listed in the
+following table for seed 1, in TLPs per 1,000 cycles. A flow is named by
+direction, port and class (``tx0 NP`` counts the non-posted TLPs transmitted
+on port 0, ``rx1 CPL`` the completions received on port 1). The rates are set
+by the traffic each test offers (request tags, write periods and completer
+latencies), not by the switch's capacity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Test
+     - Held
+     - Rates kept
+   * - ``test_starve_posted_downstream``
+     - P, port 1
+     - rx1 NP 15.10, tx0 NP 15.15, tx1 CPL 30.20, tx1 NP 7.50, rx1 CPL 15.00,
+       tx0 CPL 15.00, tx2 P 13.90, tx3 P 13.90, tx4 P 13.85, tx0 P 37.50
+   * - ``test_starve_nonposted_downstream``
+     - NP, port 2
+     - tx2 P 20.80, tx3 P 20.85, tx2 CPL 20.90, rx2 NP 10.75, tx3 CPL 20.95,
+       tx4 CPL 20.90, tx0 NP 32.15, tx0 P 28.35
+   * - ``test_starve_completion_downstream``
+     - CPL, port 3
+     - tx3 P 20.85, rx4 CPL 14.60, tx0 CPL 14.60, tx1 CPL 11.60, tx2 CPL 11.20,
+       tx4 CPL 11.45, tx0 P 34.00, tx0 NP 8.55
+   * - ``test_starve_completion_upstream``
+     - CPL, port 0
+     - tx1 CPL 15.10, tx2 CPL 15.10, tx3 CPL 15.10, tx4 CPL 15.10, tx0 NP 30.25,
+       tx2 P 43.95, tx1 P 10.45
+
 5. Review Findings
 ==================
 
 Each finding of the design review record has the test or run named there.
+Two findings of the first review also have top-level tests, as the following
+table shows.
+
+===== =========================================== ==============================================
+ID    Test                                        Stimulus and check
+===== =========================================== ==============================================
+DR-03 ``test_dr03_back_to_back_one_list``,        A read, completion or write enqueued to a list
+      ``test_cex01_bypass_at_dequeue``            of port 3 from 4 cycles before to 5 after the
+                                                  launch of the head ahead of it, with one to
+                                                  three heads queued and their launch timed by
+                                                  the partner's UpdateFC. Every spacing from 2
+                                                  before to 3 after reached, each TLP sent once
+                                                  and in order, within 20 cycles of its earliest
+                                                  launch
+DR-08 ``test_dr08_odd_credits_store_nearly_full`` Writes, reads and completions of odd data
+                                                  credits (40% of one credit), half with 4-dword
+                                                  headers and half with digests, from ports 0,
+                                                  1, 2 and 4 to port 3 while port 3's partner
+                                                  returns no credit for 8,000 cycles. Every
+                                                  sender is left with TLPs it has no credit for
+                                                  and all 11 pool steps are granted. Content,
+                                                  order and every window are checked after the
+                                                  release
+===== =========================================== ==============================================
+
 The findings whose part is not built yet are covered by the planned tests of
 section 7. The findings of the area and timing restructure are covered as the
 following table shows.
