@@ -210,14 +210,16 @@ DR-03 ``test_dr03_back_to_back_one_list``,        A read, completion or write en
                                                   and in order, within 20 cycles of its earliest
                                                   launch
 DR-08 ``test_dr08_odd_credits_store_nearly_full`` Writes, reads and completions of odd data
-                                                  credits (40% of one credit), half with 4-dword
-                                                  headers and half with digests, from ports 0,
-                                                  1, 2 and 4 to port 3 while port 3's partner
-                                                  returns no credit for 8,000 cycles. Every
-                                                  sender is left with TLPs it has no credit for
-                                                  and all 11 pool steps are granted. Content,
-                                                  order and every window are checked after the
-                                                  release
+                                                  credits (40% of one credit, the rest 15 to
+                                                  31), half with 4-dword headers and half with
+                                                  digests, from ports 0, 1, 2 and 4 to port 3
+                                                  while port 3's partner returns no credit for
+                                                  20,000 cycles, past the 18,000-cycle UpdateFC
+                                                  of every class. Every class of every sender
+                                                  waits for credits, all 11 pool steps are
+                                                  granted and about 500 cells of TLPs are
+                                                  stored. Content, order and every window are
+                                                  checked after the release
 ===== =========================================== ==============================================
 
 The findings whose part is not built yet are covered by the planned tests of

@@ -15,7 +15,7 @@ from tb.bench import HOST_BASE, requester
 from tb.env import Env
 from tb.pcie import RawConfig, configure_switch, mem_read, mem_window, mem_write, pref_window
 from tb.starve import Feeder, Pump
-from tb.stream import CLS_CPL, CLS_NP, CLS_P, tlp_class
+from tb.stream import CLS_CPL, CLS_NP, CLS_P, credit_need, tlp_class
 
 # -----------------------------------------------------------------------------
 # Settings
@@ -42,9 +42,8 @@ TARGETS         = range(-4, 6)
 SPREADS         = ((1, 2, 3), (0, 1, 2), (1, 3, 5), (2, 4, 6), (1, 2, 6), (3, 4, 5), (0, 3, 6))
 
 # DR-08
-MIX_PER_PORT    = 90
-MIX_SOURCES     = (0, 1, 2, 4)
-MIX_HOLD        = 8_000
+MIX_COUNTS      = {0: 220, 1: 110, 2: 110, 4: 110}
+MIX_HOLD        = 20_000                         # past the 18,000-cycle UpdateFC of every class
 CELL_BYTES      = 32
 POOL_STEPS      = 11
 GROWING         = [(port, cls) for port in (1, 2, 3, 4) for cls in (CLS_P, CLS_CPL)]
@@ -686,7 +685,7 @@ async def test_cex13_departure_at_head_load(dut):
 # -----------------------------------------------------------------------------
 def odd_credit_dwords(rng) -> int:
     # One data credit with a 4-dword header and a digest is the case of the finding
-    credits = 1 if rng.random() < 0.4 else rng.randrange(3, 32, 2)
+    credits = 1 if rng.random() < 0.4 else rng.randrange(15, 32, 2)
     return 4 * credits - rng.randrange(0, 4)
 
 
@@ -713,26 +712,34 @@ def mix_tlp(rng, maker, port: int) -> bytes:
 @cocotb.test()
 async def test_dr08_odd_credits_store_nearly_full(dut):
     """DR-08: writes, reads and completions of odd data credits, half with digests, queued for a held port."""
-    env = await bench(dut, watchdog=120_000)
+    env = await bench(dut, watchdog=150_000)
     rng = random.Random(cocotb.RANDOM_SEED + 8)
     maker = Maker()
     holds = [CreditGate(env, EGRESS, cls) for cls in (CLS_P, CLS_NP, CLS_CPL)]
 
     pump = Pump(env)
-    feeders = {port: pump.add(Feeder(env, port)) for port in MIX_SOURCES}
-    for _ in range(MIX_PER_PORT):
+    feeders = {port: pump.add(Feeder(env, port)) for port in MIX_COUNTS}
+    for round_index in range(max(MIX_COUNTS.values())):
         for port, feeder in feeders.items():
-            feeder.send(mix_tlp(rng, maker, port))
+            if round_index < MIX_COUNTS[port]:
+                feeder.send(mix_tlp(rng, maker, port))
 
     # Every source spends its windows and the shared pool grows into the store
     await env.cycles(MIX_HOLD)
     queued = env.model.pending[EGRESS]
     cells = sum((len(expect.data) + CELL_BYTES - 1) // CELL_BYTES for expect in queued)
-    backlog = {port: feeder.pending() for port, feeder in feeders.items()}
+    backlog = {port: [len(queue) for queue in feeder.queues] for port, feeder in feeders.items()}
     dut._log.info(f"dr08: {len(queued)} TLPs of {cells} cells queued for port {EGRESS}, "
-                  f"still unsent per source {backlog}")
-    starved = [port for port, count in backlog.items() if count == 0]
-    assert not starved, f"sources {starved} sent everything, so the store never filled"
+                  f"still unsent per source P/NP/CPL {backlog}")
+
+    # Every class of every source waits for credits the core has not returned
+    unspent = []
+    for port, feeder in feeders.items():
+        for cls, queue in enumerate(feeder.queues):
+            view = env.ports[port].link.core_view[cls]
+            if not queue or view.covers(credit_need(queue[0])[1]):
+                unspent.append(f"port {port} {CLASS_NAMES[cls]}")
+    assert not unspent, f"windows not spent: {', '.join(unspent)}"
 
     # Headers granted from the shared pool, from the presented limits and the TLPs still stored
     steps = {}
