@@ -257,7 +257,7 @@ async def calibrate(env, maker, gate, cls: int, source: int) -> tuple[int, int]:
 async def row_phase(env, maker, cls_a: int, cls_b: int, held: int, b_passes: bool, ro: bool = False):
     """A then B from FIRST and B's class from SECOND to EGRESS, with one class held.
 
-    Returns the order in which A and B left, as (A first).
+    Returns True when A left first.
     """
     gate = await hold_class(env, maker, EGRESS, held)
     await ingress_ready(env, [(FIRST, cls_a, 1), (FIRST, cls_b, 2), (SECOND, cls_b, 1)])
@@ -416,7 +416,8 @@ async def spacing_sweep(env, maker, cls: int, depth: int, one_credit: bool = Fal
         else:
             item = await wait_sent(env, EGRESS, later, what="the TLP behind the heads")
             wait = launch(item) - max(enqueue(offer["later"]) + 1, launch(items[-1]) + 1)
-        assert [entry.data for entry in env.ports[EGRESS].sink.received].count(later) == 1
+        copies = [entry.data for entry in env.ports[EGRESS].sink.received].count(later)
+        assert copies == 1, f"{label}: TLP enqueued at spacing {reached_spacing} sent {copies} times"
         reached[reached_spacing] = wait
         assert wait <= PROMPT, (f"{label}: TLP enqueued at spacing {reached_spacing} launched {wait} cycles "
                                 f"after it could have")
