@@ -61,7 +61,9 @@ The findings are listed in the following table.
        head flops directly. One enqueue per list per cycle. Descriptor banks
        are arbitrated between enqueue and dequeue.
      - Ordering pipeline model (``make model``); queue unit tests
-       ``enqueue_dequeue_spacing`` and ``back_to_back_one_list``.
+       ``enqueue_dequeue_spacing`` and ``back_to_back_one_list``;
+       ``test_dr03_back_to_back_one_list`` and ``test_cex01_bypass_at_dequeue``
+       at the top level.
    * - DR-04
      - The first configuration read spent the only non-posted header credit,
        and its completion returned a completion credit, so enumeration hung on
@@ -107,7 +109,9 @@ The findings are listed in the following table.
        credits. Store no more cells than the Length field implies and none
        beyond the credits.
      - ``test_errors`` (malformed, oversize and overflow TLPs on port 0 and
-       port 2); store assertions ``a_conserve`` and ``a_refill``.
+       port 2); ``test_dr08_odd_credits_store_nearly_full`` (odd data-credit
+       counts and digests with the pool spent); store assertions
+       ``a_conserve`` and ``a_refill``.
    * - DR-09
      - A starved port's link came back after 200 cycles while 280 cells of
        writes were still queued, and the old TLPs went to the new partner.

@@ -511,7 +511,8 @@ must cover:
 * partner credits in the pipeline model, which were left out so that it
   checks within five minutes (4.5 million states took 250 s on four
   threads). The credit timing of decision 10 and counterexample 9 was
-  checked by the earlier pipeline model and is not checked now,
+  checked by the earlier pipeline model and is not checked by this one. It
+  is checked in simulation by ``test_cex09_credit_seen_at_once``,
 * more than four cells or five TLPs in the pipeline model. With three TLPs
   from each enqueuer it ran past five minutes (9 million states and 2
   million still queued) and was cut down to two from enqueuer 0,

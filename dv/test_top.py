@@ -41,6 +41,7 @@ MODULE_COST = {
     "test_reset":   40,
     "test_dma_writes": 60,
     "test_restructure": 180,
+    "test_ordering_cases": 60,
 }
 
 # Small output files and -O1 keep the C++ build parallel and short, because the
