@@ -77,8 +77,11 @@ module csw_egress
   localparam int SKID_CNT_W = $clog2(SKID_CELLS + 1);
   localparam int TLP_SLOTS  = WIDE ? 4 : 3;
   localparam int TLP_CNT_W  = $clog2(TLP_SLOTS + 1);
+  localparam int TLP_PTR_W  = $clog2(TLP_SLOTS);
   localparam int DWC_W      = 4;
-  localparam int TLP_ENT_W  = CELL_W + SRC_W + 2 + TLP_DCRED_W;
+
+  // Port 0 is never flushed, because its link-down resets the core
+  localparam bit FLUSH_EN   = !WIDE;
 
   if ((NUM_CLS != 3) || (CELL_DW != 8) || (DWC_W != 4)) begin : g_bad_class
     $error("csw_egress: class order and enables assume three classes, eight dwords");
@@ -145,13 +148,18 @@ module csw_egress
   // The launch decision sees link-up one cycle late, which keeps the input
   // off the dequeue path into the queue. A TLP launched in the cycle the link
   // falls is dropped with the others, and its consumption is not reported.
-  logic link_up_r;
+  // A flush counts as the link falling, because Link Disable starts it while
+  // link-up is still high.
+  logic flush;
+  logic live_r;
+
+  assign flush = FLUSH_EN && i_flush;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      link_up_r <= 1'b0;
+      live_r <= 1'b0;
     end else begin
-      link_up_r <= i_link_up;
+      live_r <= i_link_up && !flush;
     end
   end
 
@@ -181,12 +189,13 @@ module csw_egress
       data_ok[c]   = i_tx_data_inf[c] ||
                      (i_tx_data_avail[c][DCRED_W-1:TLP_DCRED_W] != '0) ||
                      credits_cover(i_tx_data_avail[c][TLP_DCRED_W-1:0], i_head_desc[c].tx_data);
-      cls_ready[c] = i_head_valid[c] && i_head_eligible[c] && hdr_ok[c] && data_ok[c];
+      cls_ready[c] = i_head_valid[c] && i_head_eligible[c] && (flush || (hdr_ok[c] && data_ok[c]));
     end
   end
 
-  // Launch room is all registered, so the read grant never reaches o_deq
-  assign launch_room = link_up_r && !pend_valid_r && tlp_room;
+  // Launch room is all registered, so the read grant never reaches o_deq.
+  // A flush launches without credits or link, and every such TLP is dropped.
+  assign launch_room = (live_r || flush) && !pend_valid_r && tlp_room;
   assign launch      = launch_room && (cls_ready != '0);
 
   // Rotating priority from the class holding the turn
@@ -239,7 +248,7 @@ module csw_egress
     o_deq[launch_cls] = launch;
   end
 
-  assign o_tx_cons_valid = launch && i_link_up;
+  assign o_tx_cons_valid = launch && i_link_up && !flush;
   assign o_tx_cons_cls   = launch_cls;
   assign o_tx_cons_data  = launch_desc.tx_data;
 
@@ -443,6 +452,8 @@ module csw_egress
   logic [BEAT_BITS-1:0]                  out_data_r;
   logic [BEAT_DW-1:0]                    out_dwen_r;
   logic                                  keep_r;
+  logic                                  tx_open;
+  logic                                  out_block;
   logic                                  advance;
   logic                                  beat_load;
   logic                                  beat_take;
@@ -460,9 +471,9 @@ module csw_egress
   assign head_data  = slot_data_r[slot_rd_r];
 
   // Beats of a cut TLP are thrown away while keep_r is low
-  assign advance   = !out_valid_r || i_tx_ready || !keep_r;
+  assign advance   = !out_valid_r || (!out_block && (i_tx_ready || !keep_r));
   assign beat_load = advance && head_avail;
-  assign beat_take = out_valid_r && (i_tx_ready || !keep_r);
+  assign beat_take = out_valid_r && !out_block && (i_tx_ready || !keep_r);
   assign tlp_end   = beat_take && out_eop_r;
   assign slot_pop  = advance && from_slot && cell_done;
   assign slot_push = cap_valid && !(advance && !from_slot && cell_done);
@@ -581,53 +592,69 @@ module csw_egress
   // ===========================================================================
   // TLP slots, link-down drop and head free
   // ===========================================================================
-  // A TLP holds its slot from launch until its head cell is freed. Slots end
-  // in launch order, so the oldest slot is always the next head to free.
-  logic [TLP_ENT_W-1:0]   tlp_push_entry;
-  logic                   tlp_valid;
-  logic [TLP_ENT_W-1:0]   tlp_entry;
-  logic [TLP_CNT_W-1:0]   tlp_count;
+  // A TLP holds its slot from launch until its head cell is freed or handed
+  // over. Slots end and leave in launch order, so the end pointer names the
+  // TLP whose beats are in the output register, and the read pointer the
+  // next head to serve.
+  logic [CELL_W-1:0]      tlp_cell_r     [TLP_SLOTS];
+  logic [SRC_W-1:0]       tlp_ret_src_r  [TLP_SLOTS];
+  logic [1:0]             tlp_ret_cls_r  [TLP_SLOTS];
+  logic [TLP_DCRED_W-1:0] tlp_ret_data_r [TLP_SLOTS];
+  logic [TLP_PTR_W-1:0]   tlp_wr_r;
+  logic [TLP_PTR_W-1:0]   tlp_out_r;
+  logic [TLP_PTR_W-1:0]   tlp_rd_r;
+  logic [TLP_CNT_W-1:0]   tlp_count_r;
   logic [TLP_CNT_W-1:0]   ended_r;
   logic [TLP_CNT_W-1:0]   drop_cnt_r;
   logic [TLP_CNT_W-1:0]   drop_cnt_nxt;
+  logic                   head_ended;
+  logic                   head_ur;
   logic                   head_take;
-  logic [SRC_W-1:0]       head_ret_src;
-  logic [1:0]             head_ret_cls;
-  logic [TLP_DCRED_W-1:0] head_ret_data;
+  logic                   ur_take;
+  logic                   head_pop;
 
   logic                   ret_valid_r;
   logic [SRC_W-1:0]       ret_src_r;
   logic [1:0]             ret_cls_r;
   logic [TLP_DCRED_W-1:0] ret_data_r;
 
-  assign tlp_push_entry = {launch_desc.cell0,
-                           launch_desc.ret_src,
-                           launch_desc.ret_cls,
-                           launch_desc.ret_data};
+  function automatic logic [TLP_PTR_W-1:0] tlp_after(input logic [TLP_PTR_W-1:0] ptr);
+    return (ptr == TLP_PTR_W'(TLP_SLOTS - 1)) ? '0 : ptr + 1'b1;
+  endfunction
 
-  csw_fifo #(
-    .WIDTH (TLP_ENT_W),
-    .DEPTH (TLP_SLOTS)
-  ) u_tlp_slots (
-    .i_clk   (i_clk),
-    .i_rst_n (i_rst_n),
-    .i_valid (launch),
-    .o_ready (tlp_room),
-    .i_data  (tlp_push_entry),
-    .o_valid (tlp_valid),
-    .i_ready (head_take),
-    .o_data  (tlp_entry),
-    .o_count (tlp_count)
-  );
+  assign tlp_room = (tlp_count_r != TLP_CNT_W'(TLP_SLOTS));
+  assign head_pop = head_take || ur_take;
 
-  assign {head_free_cell, head_ret_src, head_ret_cls, head_ret_data} = tlp_entry;
-
-  // TLPs whose end beat has left and whose head is not yet freed
+  // Pointers and counts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ended_r <= '0;
+      tlp_wr_r    <= '0;
+      tlp_out_r   <= '0;
+      tlp_rd_r    <= '0;
+      tlp_count_r <= '0;
+      ended_r     <= '0;
     end else begin
-      ended_r <= ended_r + TLP_CNT_W'(tlp_end) - TLP_CNT_W'(head_take);
+      if (launch) begin
+        tlp_wr_r <= tlp_after(tlp_wr_r);
+      end
+      if (tlp_end) begin
+        tlp_out_r <= tlp_after(tlp_out_r);
+      end
+      if (head_pop) begin
+        tlp_rd_r <= tlp_after(tlp_rd_r);
+      end
+      tlp_count_r <= tlp_count_r + TLP_CNT_W'(launch) - TLP_CNT_W'(head_pop);
+      ended_r     <= ended_r + TLP_CNT_W'(tlp_end) - TLP_CNT_W'(head_pop);
+    end
+  end
+
+  // Entries are read only between launch and pop, so they need no reset
+  always_ff @(posedge i_clk) begin
+    if (launch) begin
+      tlp_cell_r[tlp_wr_r]     <= launch_desc.cell0;
+      tlp_ret_src_r[tlp_wr_r]  <= launch_desc.ret_src;
+      tlp_ret_cls_r[tlp_wr_r]  <= launch_desc.ret_cls;
+      tlp_ret_data_r[tlp_wr_r] <= launch_desc.ret_data;
     end
   end
 
@@ -636,8 +663,8 @@ module csw_egress
   // already have gone out. Its beats are drained with tx_valid low.
   always_comb begin
     drop_cnt_nxt = drop_cnt_r;
-    if (!link_up_r) begin
-      drop_cnt_nxt = tlp_count - ended_r - TLP_CNT_W'(tlp_end);
+    if (!live_r) begin
+      drop_cnt_nxt = tlp_count_r - ended_r - TLP_CNT_W'(tlp_end);
     end else if (tlp_end && (drop_cnt_r != '0)) begin
       drop_cnt_nxt = drop_cnt_r - TLP_CNT_W'(1);
     end
@@ -649,15 +676,17 @@ module csw_egress
       keep_r     <= 1'b0;
     end else begin
       drop_cnt_r <= drop_cnt_nxt;
-      keep_r     <= i_link_up && (drop_cnt_nxt == '0);
+      keep_r     <= i_link_up && !flush && (drop_cnt_nxt == '0);
     end
   end
 
   // A return still presented holds the next head free back. Only the flop is
   // looked at, so the return ready never reaches the read request, and one
   // read fits between two head frees in any case.
-  assign head_free_req = (ended_r != '0) && !ret_valid_r;
-  assign head_take     = head_free_req && i_rd_gnt;
+  assign head_ended     = (ended_r != '0);
+  assign head_free_cell = tlp_cell_r[tlp_rd_r];
+  assign head_free_req  = head_ended && !head_ur && !ret_valid_r;
+  assign head_take      = head_free_req && i_rd_gnt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -669,9 +698,9 @@ module csw_egress
 
   always_ff @(posedge i_clk) begin
     if (head_take) begin
-      ret_src_r  <= head_ret_src;
-      ret_cls_r  <= head_ret_cls;
-      ret_data_r <= head_ret_data;
+      ret_src_r  <= tlp_ret_src_r[tlp_rd_r];
+      ret_cls_r  <= tlp_ret_cls_r[tlp_rd_r];
+      ret_data_r <= tlp_ret_data_r[tlp_rd_r];
     end
   end
 
@@ -680,12 +709,150 @@ module csw_egress
   assign o_ret_cls   = ret_cls_r;
   assign o_ret_data  = ret_data_r;
 
+  // Nothing launched is left, and the last return has been taken. A drop
+  // pulse is never pending alone, because it rises with the return.
+  assign o_idle = (tlp_count_r == '0) && !ret_valid_r;
+
+  // ===========================================================================
+  // Link-down flush
+  // ===========================================================================
+  if (FLUSH_EN) begin : g_flush
+    logic [1:0]        tlp_cls_r  [TLP_SLOTS];
+    logic              tlp_drop_r [TLP_SLOTS];
+    logic              end_drop;
+    logic              out_np;
+    logic [1:0]        head_cls;
+    logic              head_drop;
+    logic              drop_valid_r;
+    logic              drop_cpl_r;
+    logic              hdr_load;
+    logic              ur_hold_set;
+    logic              ur_hold_r;
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the TC, attribute, requester and tag bits are taken
+    logic [7:0][7:0]   first_bytes;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [15:0]       hdr_req_id_r;
+    logic [7:0]        hdr_tag_r;
+    logic [2:0]        hdr_tc_r;
+    logic [2:0]        hdr_attr_r;
+
+    // A TLP is sent only when its end beat leaves on an open stream
+    assign end_drop = !tx_open;
+
+    always_ff @(posedge i_clk) begin
+      if (launch) begin
+        tlp_cls_r[tlp_wr_r] <= launch_cls;
+      end
+      if (tlp_end) begin
+        tlp_drop_r[tlp_out_r] <= end_drop;
+      end
+    end
+
+    // Dropped request at the head, handed over with its head cell
+    assign head_cls  = tlp_cls_r[tlp_rd_r];
+    assign head_drop = tlp_drop_r[tlp_rd_r];
+    assign head_ur   = head_ended && head_drop && (head_cls == CLS_NP);
+    assign ur_take   = head_ur && i_ur_ready;
+
+    // Posted and completion drops, counted once freed
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        drop_valid_r <= 1'b0;
+      end else begin
+        drop_valid_r <= head_take && head_drop;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (head_take) begin
+        drop_cpl_r <= (head_cls == CLS_CPL);
+      end
+    end
+
+    assign o_drop_valid = drop_valid_r;
+    assign o_drop_cls   = drop_cpl_r ? CLS_CPL : CLS_P;
+
+    // Request header fields, taken from every request's first beat because
+    // the link can fall after that beat has gone out. One request at a time
+    // is held for its handover, so the first beat of the next one waits.
+    assign out_np      = (tlp_cls_r[tlp_out_r] == CLS_NP);
+    assign out_block   = ur_hold_r && out_valid_r && out_sop_r && out_np;
+    assign hdr_load    = beat_take && out_sop_r && out_np;
+    assign ur_hold_set = tlp_end && out_np && end_drop;
+    assign first_bytes = out_data_r[63:0];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ur_hold_r <= 1'b0;
+      end else if (ur_hold_set) begin
+        ur_hold_r <= 1'b1;
+      end else if (ur_take) begin
+        ur_hold_r <= 1'b0;
+      end
+    end
+
+    // Header bytes in wire order, byte k at bits 8k+7 to 8k
+    always_ff @(posedge i_clk) begin
+      if (hdr_load) begin
+        hdr_tc_r     <= first_bytes[1][6:4];
+        hdr_attr_r   <= {first_bytes[1][2], first_bytes[2][5:4]};
+        hdr_req_id_r <= {first_bytes[4], first_bytes[5]};
+        hdr_tag_r    <= first_bytes[6];
+      end
+    end
+
+    assign o_ur_valid     = head_ur;
+    assign o_ur.head_cell = head_free_cell;
+    assign o_ur.ret_src   = tlp_ret_src_r[tlp_rd_r];
+    assign o_ur.ret_cls   = tlp_ret_cls_r[tlp_rd_r];
+    assign o_ur.ret_data  = tlp_ret_data_r[tlp_rd_r];
+    assign o_ur.req_id    = hdr_req_id_r;
+    assign o_ur.tag       = hdr_tag_r;
+    assign o_ur.tc        = hdr_tc_r;
+    assign o_ur.attr      = hdr_attr_r;
+
+`ifndef SYNTHESIS
+    a_ur_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ur_valid && !i_ur_ready |=> o_ur_valid && $stable(o_ur));
+    a_ur_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ur_valid |-> ur_hold_r);
+    a_hold_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ur_hold_set |-> !ur_hold_r);
+    a_drop_class : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drop_valid |-> (o_drop_cls == CLS_P) || (o_drop_cls == CLS_CPL));
+    a_drop_with_return : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_drop_valid |-> o_ret_valid);
+    a_flush_silent : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      flush |-> !o_tx_valid);
+`endif
+  end else begin : g_no_flush
+    assign head_ur      = 1'b0;
+    assign ur_take      = 1'b0;
+    assign out_block    = 1'b0;
+    assign o_drop_valid = 1'b0;
+    assign o_drop_cls   = CLS_P;
+    assign o_ur_valid   = 1'b0;
+    assign o_ur         = '0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_flush;
+    assign unused_flush = ^{i_flush, i_ur_ready, tlp_out_r};
+    // verilator lint_on UNUSEDSIGNAL
+
+`ifndef SYNTHESIS
+    a_no_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_flush);
+`endif
+  end
+
   // ===========================================================================
   // TX stream
   // ===========================================================================
-  // The link-up input gates valid through one gate, because the drop state
-  // only follows it a cycle later.
-  assign o_tx_valid = out_valid_r && keep_r && i_link_up;
+  // The link-up and flush inputs gate valid directly, because the drop state
+  // only follows them a cycle later.
+  assign tx_open    = keep_r && i_link_up && !flush;
+  assign o_tx_valid = out_valid_r && tx_open && !out_block;
   assign o_tx_data  = out_data_r;
   assign o_tx_dwen  = out_dwen_r;
   assign o_tx_sop   = out_sop_r;
@@ -695,20 +862,8 @@ module csw_egress
   // Ordering fields are used by the queue, and the read valid is only
   // checked by assertions
   logic unused_inputs;
-  assign unused_inputs = ^{i_head_desc, launch_desc, i_rd_link.next0, i_rd_valid, tlp_valid};
+  assign unused_inputs = ^{i_head_desc, launch_desc, i_rd_link.next0, i_rd_valid};
   // verilator lint_on UNUSEDSIGNAL
-
-  // ===========================================================================
-  // Link-down flush
-  // ===========================================================================
-  assign o_idle       = 1'b0;
-  assign o_drop_valid = 1'b0;
-  assign o_drop_cls   = '0;
-  assign o_ur_valid   = 1'b0;
-  assign o_ur         = '0;
-
-  logic unused_flush;
-  assign unused_flush = i_flush ^ i_ur_ready;
 
   // ===========================================================================
   // Assertions
@@ -762,13 +917,13 @@ module csw_egress
   a_deq_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(o_deq));
   a_cons_with_deq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tx_cons_valid == ((o_deq != '0) && i_link_up));
+    o_tx_cons_valid == ((o_deq != '0) && i_link_up && !flush));
   a_launch_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_deq != '0) |-> chk_hdr_ok[o_tx_cons_cls] && chk_data_ok[o_tx_cons_cls]);
+    (o_deq != '0) && !flush |-> chk_hdr_ok[o_tx_cons_cls] && chk_data_ok[o_tx_cons_cls]);
   a_launch_link_up : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tx_cons_valid |-> i_link_up);
   a_deq_link_seen_up : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_deq != '0) |-> $past(i_link_up));
+    (o_deq != '0) |-> $past(i_link_up) || flush);
   a_desc_dwords : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     launch |-> (launch_desc.dwords != '0) && (launch_cells <= CELL_CNT_W'(MAX_CELLS)));
   a_launch_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -802,7 +957,7 @@ module csw_egress
 
   // TX stream rules
   a_tx_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tx_valid && !i_tx_ready |=> !i_link_up ||
+    o_tx_valid && !i_tx_ready |=> !i_link_up || flush ||
       (o_tx_valid && $stable(o_tx_data) && $stable(o_tx_dwen) &&
        $stable(o_tx_sop) && $stable(o_tx_eop)));
   a_tx_link_down : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -833,6 +988,12 @@ module csw_egress
           void'(heads_q.pop_front());
         end
       end
+      if (ur_take) begin
+        a_head_kept_once : assert (heads_q.size() != 0 && heads_q[0] == o_ur.head_cell);
+        if (heads_q.size() != 0) begin
+          void'(heads_q.pop_front());
+        end
+      end
       if (o_rd_req && i_rd_gnt && o_rd_op == RD_READ_FREE) begin
         foreach (heads_q[i]) begin
           a_body_not_head : assert (heads_q[i] != o_rd_cell);
@@ -846,9 +1007,14 @@ module csw_egress
 
   // Read operations, TLP slots and the credit return
   a_ended_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ended_r <= tlp_count);
+    ended_r <= tlp_count_r);
   a_drop_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(drop_cnt_r) + 32'(ended_r) <= 32'(tlp_count));
+    32'(drop_cnt_r) + 32'(ended_r) <= 32'(tlp_count_r));
+  a_one_pop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(head_take && ur_take));
+  a_idle_empty : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_idle |-> !pend_valid_r && (rd_left_r == '0) && (tag_valid_r == '0) &&
+               (slot_count_r == '0) && !out_valid_r && (ended_r == '0));
   a_ret_after_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ret_valid == $past(head_take || (o_ret_valid && !i_ret_ready)));
   a_ret_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)

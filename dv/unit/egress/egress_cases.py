@@ -24,6 +24,7 @@ HEAD_LATENCY = 4
 WEIGHTS      = {0: 2, 1: 1, 2: 2}     # launches per turn: posted, non-posted, completion
 TLP_SLOTS    = {8: 4, 4: 3}           # TLPs launched and not yet freed, by beat width
 
+CLS_P, CLS_NP, CLS_CPL = 0, 1, 2
 RD_READ, RD_READ_FREE, RD_FREE = 0, 1, 2
 OP_NAMES = {RD_READ: "RD_READ", RD_READ_FREE: "RD_READ_FREE", RD_FREE: "RD_FREE"}
 
@@ -32,8 +33,28 @@ def value(signal) -> int:
     return int(signal.value)
 
 
+UR_REQ = [("head_cell", 10), ("ret_src", 3), ("ret_cls", 2), ("ret_data", 6),
+          ("req_id", 16), ("tag", 8), ("tc", 3), ("attr", 3)]
+
+
 def link_word(next0: int, next1: int, last: bool, dw_count: int) -> int:
     return (next0 << 15) | (next1 << 5) | (int(last) << 4) | dw_count
+
+
+def header_dwords(req_id: int, tag: int, tc: int, attr: int, fmt_type: int = 0x00) -> list:
+    """First two header dwords of a request as they sit in a cell (wire byte order)."""
+    byte1 = (tc << 4) | (((attr >> 2) & 1) << 2)
+    byte2 = (attr & 3) << 4
+    dw0 = fmt_type | (byte1 << 8) | (byte2 << 16) | (1 << 24)
+    dw1 = (req_id >> 8) | ((req_id & 0xFF) << 8) | (tag << 16) | (0x0F << 24)
+    return [dw0, dw1]
+
+
+def header_fields(data: list) -> dict:
+    """Requester ID, tag, TC and attributes {IDO, RO, NS} from stored header dwords."""
+    byte = [(data[k // 4] >> (8 * (k % 4))) & 0xFF for k in range(8)]
+    return dict(req_id=(byte[4] << 8) | byte[5], tag=byte[6], tc=(byte[1] >> 4) & 7,
+                attr=(((byte[1] >> 2) & 1) << 2) | ((byte[2] >> 4) & 3))
 
 
 class CheckError(AssertionError):
@@ -54,6 +75,7 @@ class Tlp:
         self.ret      = dict(ret_src=rng.randrange(6), ret_cls=cls, ret_data=rng.randrange(64))
         self.eop_cycle  = None
         self.free_cycle = None
+        self.dropped    = False
 
     def desc(self) -> int:
         cell1 = self.cells[1] if len(self.cells) > 1 else 0
@@ -155,6 +177,18 @@ class EgressEnv:
         self.to_add     = 0
         self.add_cells  = None
         self.credits    = None
+        self.flushing   = False        # the flush input, driven every cycle
+        self.flush_cycles = set()
+        self.flush_ok   = self.beat_dw != 8
+        self.ur_rate    = 1.0
+        self.eligible   = (1 << NUM_CLS) - 1
+        self.urs        = 0
+        self.drops      = {CLS_P: 0, CLS_CPL: 0}
+        self.drop_due   = deque()
+        self.ur_waiting = False
+        self.live_prev  = 1
+        self.idle_seen  = 0
+        self.idle_checks = 0
 
     async def reset(self):
         dut = self.dut
@@ -181,8 +215,10 @@ class EgressEnv:
         dut.i_link_up.value       = 1
         dut.i_tx_ready.value      = 0
         dut.i_ret_ready.value     = 1
+        dut.i_flush.value         = 0
+        dut.i_ur_ready.value      = 1
 
-    def add_tlp(self, cls=None, cells=None):
+    def add_tlp(self, cls=None, cells=None, header=None):
         cls = self.rng.randrange(NUM_CLS) if cls is None else cls
         if cells is None:
             dwords = self.rng.randint(3, MAX_DWORDS)
@@ -191,6 +227,8 @@ class EgressEnv:
             dwords = max(dwords, 3)
         count = (dwords + CELL_DW - 1) // CELL_DW
         tlp = Tlp(self.number, cls, dwords, self.store.take(count), self.rng)
+        if header is not None:
+            tlp.data[:2] = header_dwords(**header)
         self.number += 1
         self.store.store(tlp)
         self.lists[cls].append(tlp)
@@ -198,7 +236,14 @@ class EgressEnv:
 
     def busy(self) -> bool:
         return self.to_add or any(self.lists) or self.launched or self.sending or self.freeing \
-            or self.returning or self.store.returns
+            or self.returning or self.store.returns or self.drop_due
+
+    def ur_model(self) -> bool:
+        """Dropped requests are handed over with their head cell on ports 1 to 4."""
+        return self.beat_dw != 8
+
+    def handed_over(self, tlp) -> bool:
+        return self.ur_model() and tlp.dropped and tlp.cls == CLS_NP
 
     # -------------------------------------------------------------------------
     # One cycle
@@ -208,6 +253,20 @@ class EgressEnv:
         store = self.store
         await FallingEdge(dut.i_clk)
         self.cycle += 1
+
+        # Idle from registered state: nothing launched, freed, returned or handed over
+        expect_idle = not (self.launched or self.freeing or self.returning)
+        idle = value(dut.o_idle)
+        self.idle_checks += 1
+        self.idle_seen += idle
+        if idle != int(expect_idle):
+            store.fail(f"o_idle {idle} in cycle {self.cycle}, expected {int(expect_idle)}")
+
+        # Flush, tied low on port 0
+        flush = int(self.flushing or self.cycle in self.flush_cycles)
+        if flush and not self.flush_ok:
+            flush = 0
+        dut.i_flush.value = flush
 
         # Partner credits, when a test drives them, change with the other inputs
         if self.credits is not None:
@@ -233,7 +292,7 @@ class EgressEnv:
             else:
                 descs.append(self.rng.getrandbits(sum(w for _, w in DESC)))
         dut.i_head_valid.value    = valid
-        dut.i_head_eligible.value = (1 << NUM_CLS) - 1
+        dut.i_head_eligible.value = self.eligible
         dut.i_head_desc.value     = pack_descs(descs)
 
         # Read return, junk when idle
@@ -250,13 +309,16 @@ class EgressEnv:
         dut.i_tx_ready.value = ready
         ret_ready = int(self.rng.random() < self.ret_rate)
         dut.i_ret_ready.value = ret_ready
+        ur_ready = int(self.rng.random() < self.ur_rate)
+        dut.i_ur_ready.value = ur_ready
         link_up = int(self.cycle not in self.link_down)
         dut.i_link_up.value = link_up
         await Timer(1, unit="ps")
 
-        # A link seen down drops every TLP launched so far, the one in
-        # mid-transmission included
-        if not link_up:
+        # A link seen down, or a flush, drops every TLP launched so far, the
+        # one in mid-transmission included
+        live = link_up and not flush
+        if not live:
             self.drop_sending()
 
         # Reader port, granted at random to model bank contention. A paired
@@ -289,28 +351,32 @@ class EgressEnv:
             cls = deq.bit_length() - 1
             if deq != 1 << cls or not self.lists[cls]:
                 store.fail(f"dequeue {deq:#x} with heads {valid:#x}")
-            if not self.link_prev:
+            if not self.live_prev and not flush:
                 store.fail(f"dequeue in cycle {self.cycle}, the cycle after link-up fell")
+            if not (self.eligible >> cls) & 1:
+                store.fail(f"dequeue of class {cls} with its head not eligible")
             tlp = self.lists[cls].popleft()
-            if not link_up:
+            if not live:
                 if value(dut.o_tx_cons_valid):
-                    store.fail(f"credits consumed for TLP {tlp.number} while the link is down")
+                    store.fail(f"credits consumed for TLP {tlp.number} while the link is down "
+                               f"or flushed")
             elif not value(dut.o_tx_cons_valid) or value(dut.o_tx_cons_cls) != cls \
                     or value(dut.o_tx_cons_data) != tlp.tx_data:
                 store.fail(f"credit consumption wrong for TLP {tlp.number}")
             self.launched.append(tlp)
             self.sending.append(tlp)
-            if not link_up:
+            if not live:
                 self.drop_sending()
         elif value(dut.o_tx_cons_valid):
             store.fail("credits consumed without a launch")
         self.link_prev = link_up
+        self.live_prev = live
         self.max_open = max(self.max_open, len(self.launched) + len(self.freeing))
 
         # TX stream, counting idle cycles inside a run of beats
         if value(dut.o_tx_valid):
-            if not link_up:
-                store.fail(f"tx_valid in cycle {self.cycle} with the link down")
+            if not live:
+                store.fail(f"tx_valid in cycle {self.cycle} with the link down or flushed")
             if self.first_valid is None:
                 self.first_valid = self.cycle
             if self.last_beat is not None and self.sending:
@@ -337,15 +403,58 @@ class EgressEnv:
                 and self.ret_rate == 1.0:
             store.fail(f"TLP {self.returning[0].number} credits not returned")
 
+        # Drop pulses, one per dropped posted or completion TLP, with its return
+        if value(dut.o_drop_valid):
+            cls = value(dut.o_drop_cls)
+            if not self.drop_due or self.drop_due[0] != (self.cycle, cls):
+                store.fail(f"drop pulse class {cls} in cycle {self.cycle}, expected "
+                           f"{list(self.drop_due)[:1]}")
+            self.drop_due.popleft()
+            self.drops[cls] += 1
+        if self.drop_due and self.drop_due[0][0] <= self.cycle:
+            store.fail(f"drop pulse missing, expected {self.drop_due[0]}")
+
+        # Handover of a dropped request, held until taken
+        if value(dut.o_ur_valid):
+            self.on_ur(unpack(UR_REQ, value(dut.o_ur)), ur_ready)
+        elif self.ur_waiting:
+            store.fail(f"o_ur_valid withdrawn in cycle {self.cycle} before it was taken")
+
     def drop_sending(self):
         while self.sending:
             tlp = self.sending.popleft()
             self.launched.popleft()
             tlp.eop_cycle = self.cycle
+            tlp.dropped = True
             self.freeing.append(tlp)
             self.dropped += 1
         self.beat_index = 0
         self.last_beat = None
+
+    def on_ur(self, got: dict, ready: int):
+        store = self.store
+        if not self.freeing or not self.handed_over(self.freeing[0]):
+            store.fail(f"o_ur_valid in cycle {self.cycle} with no dropped request at the head")
+        tlp = self.freeing[0]
+        if tlp.eop_cycle >= self.cycle:
+            store.fail(f"TLP {tlp.number} handed over before its last beat was dropped")
+        expect = dict(head_cell=tlp.cells[0], **tlp.ret, **header_fields(tlp.data))
+        if got != expect:
+            store.fail(f"TLP {tlp.number} handed over as {got}, expected {expect}")
+        for index in range(1, len(tlp.cells)):
+            if store.owner.get(tlp.cells[index], (None,))[0] is tlp:
+                store.fail(f"TLP {tlp.number} handed over before cell {index} was freed")
+        if store.owner.get(tlp.cells[0], (None,))[0] is not tlp:
+            store.fail(f"head cell of TLP {tlp.number} freed before its handover")
+        self.ur_waiting = not ready
+        if ready:
+            # The containment unit now owns the head cell, so the model lets it go
+            self.freeing.popleft()
+            cell = tlp.cells[0]
+            del store.owner[cell]
+            del store.mem[cell]
+            store.free.append(cell)
+            self.urs += 1
 
     def on_grant(self, cell: int, op: int):
         store = self.store
@@ -362,9 +471,13 @@ class EgressEnv:
                 store.fail(f"head of TLP {tlp.number} freed before its last beat")
             if not self.freeing or self.freeing[0] is not tlp:
                 store.fail(f"head of TLP {tlp.number} freed out of order")
+            if self.handed_over(tlp):
+                store.fail(f"head of dropped request TLP {tlp.number} freed")
             self.freeing.popleft()
             tlp.free_cycle = self.cycle
             self.returning.append(tlp)
+            if self.ur_model() and tlp.dropped:
+                self.drop_due.append((self.cycle + 1, tlp.cls))
         else:
             expect = RD_READ if index == 0 else RD_READ_FREE
             if op != expect:
@@ -415,6 +528,9 @@ class EgressEnv:
         assert len(self.store.free) == CELLS, \
             f"{CELLS - len(self.store.free)} cells still owned at the end"
         assert not self.store.owner
+        assert not self.drop_due and not self.ur_waiting
+        if not self.ur_model():
+            assert self.urs == 0 and not any(self.drops.values())
 
 
 def pack_descs(descs: list) -> int:
@@ -562,7 +678,7 @@ async def test_link_down_mid_tlp(dut):
     env.link_down = {c for c in env.link_down if c <= env.cycle}
     await env.run(40000)
     env.check_end()
-    assert env.done == 120
+    assert env.done + env.urs == 120
     assert env.dropped > 0, "no TLP was cut by link-down"
     dut._log.info("cycles %d, TLPs dropped %d", env.cycle, env.dropped)
 
@@ -634,3 +750,177 @@ async def test_exact_credits(dut):
         await env.run(2000)
     env.check_end()
     assert env.done == 5
+
+
+# -----------------------------------------------------------------------------
+# Link-down flush
+# -----------------------------------------------------------------------------
+def flush_port(env) -> bool:
+    """Ports 1 to 4 only, port 0 ties the flush input low."""
+    if env.flush_ok:
+        return True
+    env.dut._log.info("port 0 is never flushed, case skipped")
+    return False
+
+
+async def settle_idle(env, limit: int):
+    await env.run(limit)
+    for _ in range(3):
+        await env.step()
+    if not value(env.dut.o_idle):
+        raise CheckError(f"o_idle low in cycle {env.cycle} with nothing left")
+
+
+@cocotb.test()
+async def test_flush_mixed_zero_credits(dut):
+    """Flush with every partner credit at zero: every class launched and dropped, none sent."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 10)
+    await env.reset()
+    if not flush_port(env):
+        return
+    env.gnt_rate = 0.7
+    env.ret_rate = 0.6
+    env.credits  = (0, 0, 0, 0)
+    counts = {CLS_P: 0, CLS_NP: 0, CLS_CPL: 0}
+    for _ in range(45):
+        tlp = env.add_tlp(cells=env.rng.choice([1, 1, 2, 3, env.rng.randint(1, MAX_CELLS)]))
+        counts[tlp.cls] += 1
+
+    # Nothing leaves without credits while the link is up
+    for _ in range(40):
+        await env.step()
+    if sum(len(q) for q in env.lists) != 45:
+        raise CheckError("a TLP launched with no partner credits")
+
+    # The link falls, the flush follows, and the request list is held back by
+    # ordering for a while
+    env.link_down.update(range(env.cycle + 1, env.cycle + 100000))
+    for _ in range(3):
+        await env.step()
+    env.flushing = True
+    env.eligible = (1 << NUM_CLS) - 1 - (1 << CLS_NP)
+    for _ in range(300):
+        await env.step()
+    if len(env.lists[CLS_NP]) != counts[CLS_NP]:
+        raise CheckError("a request launched while its head was not eligible")
+    env.eligible = (1 << NUM_CLS) - 1
+    await settle_idle(env, 20000)
+    env.check_end()
+    assert env.drops == {CLS_P: counts[CLS_P], CLS_CPL: counts[CLS_CPL]}, env.drops
+    assert env.urs == counts[CLS_NP] and env.done == counts[CLS_P] + counts[CLS_CPL]
+    dut._log.info("flushed %s in %d cycles", counts, env.cycle)
+
+
+@cocotb.test()
+async def test_flush_request_handover(dut):
+    """A dropped request keeps its head cell, frees the rest and carries its header fields."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 11)
+    await env.reset()
+    if not flush_port(env):
+        return
+    env.link_down.update(range(2, 100000))
+    headers = [dict(req_id=0xA5C3, tag=0x5A, tc=5, attr=0b101),
+               dict(req_id=0x0100, tag=0xFF, tc=7, attr=0b011),
+               dict(req_id=0xFFFF, tag=0x00, tc=0, attr=0b110)]
+    for cells, header in zip((1, 3, 17), headers):
+        env.add_tlp(cls=CLS_NP, cells=cells, header=header)
+    for _ in range(4):
+        await env.step()
+    env.flushing = True
+    env.ur_rate = 0.0
+
+    # The first request waits at the head with its body freed and its head kept
+    for _ in range(200):
+        await env.step()
+    tlp = env.freeing[0] if env.freeing else None
+    if tlp is None or tlp.number != 0 or not value(dut.o_ur_valid):
+        raise CheckError("the first dropped request is not presented")
+    got = unpack(UR_REQ, value(dut.o_ur))
+    expect = dict(head_cell=tlp.cells[0], **tlp.ret, **headers[0])
+    if got != expect:
+        raise CheckError(f"handover {got}, expected {expect}")
+    env.ur_rate = 1.0
+    await settle_idle(env, 2000)
+    env.check_end()
+    assert env.urs == 3 and env.done == 0
+
+
+@cocotb.test()
+async def test_link_down_each_class(dut):
+    """Link-up falls in mid-transmission of a posted, a non-posted and a completion TLP."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 12)
+    await env.reset()
+    env.ready_rate = 0.7
+    for cls in (CLS_P, CLS_NP, CLS_CPL):
+        tlp = env.add_tlp(cls=cls, cells=env.rng.randint(3, 8))
+        env.add_tlp(cls=env.rng.randrange(NUM_CLS), cells=2)
+        for _ in range(400):
+            await env.step()
+            if env.sending and env.sending[0] is tlp and env.beat_index > 1:
+                break
+        else:
+            raise CheckError(f"TLP {tlp.number} never started")
+
+        # The flush starts a few cycles after the link falls, as it does at the top
+        fall = env.cycle + 1
+        env.link_down.update(range(fall, fall + 60))
+        env.flush_cycles.update(range(fall + 3, fall + 55))
+        while env.cycle < fall + 60:
+            await env.step()
+        if not tlp.dropped:
+            raise CheckError(f"TLP {tlp.number} of class {cls} not dropped")
+        await settle_idle(env, 4000)
+    env.check_end()
+    if env.ur_model():
+        assert env.urs >= 1 and env.drops[CLS_P] >= 1 and env.drops[CLS_CPL] >= 1, \
+            (env.urs, env.drops)
+    dut._log.info("dropped %d, handed over %d, drop pulses %s", env.dropped, env.urs, env.drops)
+
+
+@cocotb.test()
+async def test_idle_output(dut):
+    """o_idle follows the model in every cycle through traffic, link-down and flush."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 13)
+    await env.reset()
+    env.gnt_rate   = 0.8
+    env.ready_rate = 0.8
+    env.ret_rate   = 0.5
+    env.ur_rate    = 0.5
+    for round_index in range(6):
+        for _ in range(15):
+            env.add_tlp(cells=env.rng.choice([1, 2, env.rng.randint(1, MAX_CELLS)]))
+        for _ in range(env.rng.randint(10, 80)):
+            await env.step()
+        fall = env.cycle + 1
+        env.link_down.update(range(fall, fall + 300))
+        env.flush_cycles.update(range(fall + 2, fall + 290))
+        while env.cycle < fall + 300:
+            await env.step()
+        await settle_idle(env, 20000)
+    env.check_end()
+    assert env.idle_seen and env.idle_seen < env.idle_checks
+    dut._log.info("idle in %d of %d cycles", env.idle_seen, env.idle_checks)
+
+
+@cocotb.test()
+async def test_handover_backpressure(dut):
+    """Handovers taken one cycle in five: held stable, in order, with drops between them."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 14)
+    await env.reset()
+    if not flush_port(env):
+        return
+    env.gnt_rate = 0.8
+    env.ret_rate = 0.5
+    env.ur_rate  = 0.2
+    counts = {CLS_P: 0, CLS_NP: 0, CLS_CPL: 0}
+    for _ in range(60):
+        cls = env.rng.choice([CLS_NP, CLS_NP, CLS_P, CLS_CPL])
+        env.add_tlp(cls=cls, cells=env.rng.choice([1, 1, 2, 4]))
+        counts[cls] += 1
+    env.link_down.update(range(1, 100000))
+    env.flushing = True
+    await settle_idle(env, 40000)
+    env.check_end()
+    assert env.urs == counts[CLS_NP]
+    assert env.drops == {CLS_P: counts[CLS_P], CLS_CPL: counts[CLS_CPL]}, env.drops
+    dut._log.info("handed over %d requests in %d cycles", env.urs, env.cycle)
