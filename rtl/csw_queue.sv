@@ -674,7 +674,15 @@ module csw_queue
   // ===========================================================================
   // Port occupancy
   // ===========================================================================
-  assign o_port_empty = '0;
+  // A list waiting for its next head from the RAM still holds it. An enqueue
+  // is listed from the cycle after it is taken, and its enqueuer still holds
+  // it in the cycle it is taken.
+  always_comb begin
+    for (int e = 0; e < PORTS; e++) begin
+      o_port_empty[e] = (empty[e*NUM_CLS +: NUM_CLS] == '1) &&
+                        !(fix_valid_r && fix_enq_r && fix_port_r == PORT_IW'(e));
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -705,6 +713,7 @@ module csw_queue
   end
 
   for (genvar e = 0; e < PORTS; e++) begin : g_port_chk
+
     // A posted head's stamp is the departed count of its source
     a_posted_stamp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid_r[e*NUM_CLS+POSTED] |->
@@ -790,6 +799,15 @@ module csw_queue
             if (shadow_source[l][j] == shadow_source[l][k]) begin
               a_enqueuer_order : assert (shadow_order[l][j] < shadow_order[l][k]);
             end
+          end
+        end
+      end
+
+      // An empty port lists nothing taken before this cycle
+      for (int e = 0; e < PORTS; e++) begin
+        if (o_port_empty[e]) begin
+          for (int c = 0; c < NUM_CLS; c++) begin
+            a_port_empty : assert (shadow_q[e*NUM_CLS+c].size() == 0);
           end
         end
       end

@@ -63,6 +63,8 @@ class QueueEnv:
         self.heads    = [None] * self.lists
         self.last_valid = 0
         self.last_deq = 0
+        self.empty_seen = [0] * self.ports
+        self.busy_seen  = [0] * self.ports
         # Random traffic knobs
         self.enq_rate    = 0.0
         self.deq_rate    = 0.0
@@ -250,8 +252,23 @@ class QueueEnv:
                 keep.append((when, cell))
         self.release = keep
 
+    def check_ports(self):
+        """A port is empty exactly when the model lists nothing for it."""
+        empty = value(self.dut.o_port_empty)
+        for port in range(self.ports):
+            expect = all(self.model.depth(port, cls) == 0 for cls in range(NUM_CLS))
+            got = (empty >> port) & 1
+            if got != int(expect):
+                raise CheckError(f"cycle {self.cycle}: port {port} empty {got}, model lists "
+                                 f"{[self.model.depth(port, c) for c in range(NUM_CLS)]}")
+            if got:
+                self.empty_seen[port] += 1
+            else:
+                self.busy_seen[port] += 1
+
     def check_heads(self):
         dut = self.dut
+        self.check_ports()
         self.head_v = value(dut.o_head_valid)
         self.head_e = value(dut.o_head_eligible)
         descs = value(dut.o_head_desc)
@@ -705,3 +722,50 @@ async def starved_list_recycle(dut):
     # Released, the held list leaves with its own descriptors
     await env.drain()
     dut._log.info("%d enqueues while the list was held", env.model.enqueued - start)
+
+
+# -----------------------------------------------------------------------------
+# Port occupancy for the link-down flush
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def port_empty(dut):
+    """o_port_empty against the model: single enqueues dequeued at once, bursts, and drains"""
+    env = QueueEnv(dut)
+    await env.start()
+    env.random_deq = False
+    env.free_delay = 0
+
+    # One TLP of each class alone on each port, dequeued in the first cycle
+    # it may leave, so the port is empty again as soon as possible
+    for port in range(env.ports):
+        for cls in (CLS_P, CLS_NP, CLS_CPL):
+            env.sources[0].script.append((0, port, cls, {"ro": 0}))
+            for _ in range(40):
+                await env.step()
+                l = env.list_index(port, cls)
+                if (env.head_v >> l) & 1 and (env.head_e >> l) & 1:
+                    env.deq_script[env.cycle + 1] = [(port, cls)]
+                    await env.step()
+                    break
+            else:
+                raise CheckError(f"list {port}/{cls} head never eligible")
+            for _ in range(4):
+                await env.step()
+            if not (value(dut.o_port_empty) >> port) & 1:
+                raise CheckError(f"port {port} not empty after its only TLP left")
+
+    # Random bursts with heads dequeued at once, every port emptied and refilled
+    env.random_deq = True
+    env.gap_limit = env.busy_gap
+    for _ in range(8):
+        env.enq_rate = env.rng.choice([0.1, 0.3, 0.8])
+        env.deq_rate = 1.0
+        await env.run(env.rng.randint(50, 300))
+        env.enq_rate = 0.0
+        await env.run(120)
+    await env.drain()
+    for port in range(env.ports):
+        if not env.empty_seen[port] or not env.busy_seen[port]:
+            raise CheckError(f"port {port} empty in {env.empty_seen[port]} cycles, "
+                             f"busy in {env.busy_seen[port]}")
+    dut._log.info("empty %s, busy %s", env.empty_seen, env.busy_seen)
