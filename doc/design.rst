@@ -523,6 +523,17 @@ is enqueued, ``ret_src`` equal to the requester, ``ret_cls`` non-posted and
 ``ro`` 0, and the flush makes no UR completion until the flushed port's
 ingress has enqueued everything it received before link-down.
 
+4.7 Port Occupancy
+------------------
+
+``o_port_empty[e]`` is high when none of the three lists of egress port e
+holds a descriptor and no enqueue to port e is in the stamp stage. A list
+whose next head is still on its way from the descriptor RAM counts as holding
+it. The flag is decoded from flops, so it describes the lists as they stand
+at the start of the cycle. An enqueue taken in cycle t is listed from cycle
+t+1, and in cycle t its enqueuer still holds it and reports itself busy, so
+no cycle exists in which a TLP accepted for port e is seen by neither.
+
 5. Flow Control and Cell Accounting
 ===================================
 
@@ -664,9 +675,17 @@ one or two, so one flop records that the class holding the turn has launched
 once. A TLP needs at most 32 data credits, so the data credit check compares
 the low six bits of the available count and treats any higher bit as enough.
 A launch dequeues the head, reports the credits consumed (``o_tx_cons_*``) and hands
-the TLP to the chain reader. Apart from the heads and the partner credits, the
-decision uses only flops of the egress (link-up, the pending slot and the TLP
-slot count), so neither a port input nor the read grant reaches ``o_deq``.
+the TLP to the chain reader. Apart from the heads, the partner credits and
+``i_flush``, the decision uses only flops of the egress (link-up, the pending
+slot and the TLP slot count), so neither the link-up input nor the read grant
+reaches ``o_deq``. ``i_flush`` is expected straight from a flop of the
+containment unit.
+
+While ``i_flush`` is high the credit check and the link-up condition are
+skipped, so every valid and eligible head is launched in weighted round-robin
+order. The ordering eligibility still applies, because a request or completion
+must not be flushed ahead of an earlier posted TLP whose UR or drop it could
+pass. No consumption is reported for such a launch.
 
 6.2 Chain reading
 -----------------
@@ -744,9 +763,12 @@ stream rate may be followed by one idle cycle. That is within the link rates
 6.4 Head free and credit return
 -------------------------------
 
-Each launched TLP holds a TLP slot (head cell and the credits to return) until
-its head cell is freed. Slots are freed in launch order, so the oldest slot
-always names the next head to free. When the end beat has left the output
+Each launched TLP holds a TLP slot (head cell, the credits to return and, on
+ports 1 to 4, its class and a drop flag) until its head cell is freed or
+handed over. Slots end and are freed in launch order. Three pointers walk
+them: the write pointer at launch, the end pointer at each end beat, which
+therefore names the TLP whose beats are in the output register, and the read
+pointer, which names the next head to serve. When the end beat has left the output
 register, the head cell is freed with ``RD_FREE`` from the next cycle on,
 ahead of the reader's requests. The descriptor's credits are presented on
 ``o_ret_*`` from the cycle after that free is granted and are held until
@@ -759,17 +781,56 @@ about 7 cycles by a one-cell or two-cell TLP. Four slots keep two-cell TLPs
 back to back on port 0, and three let ports 1 to 4 send one-cell TLPs at the
 link rate.
 
-6.5 Link-down
--------------
+6.5 Link-down and flush
+-----------------------
 
 ``i_link_up`` is registered before the launch decision, and ``o_tx_valid`` is
-the output register's valid gated by ``i_link_up``. Every TLP launched up to
-and including the cycle in which ``i_link_up`` falls is dropped whole: its
-remaining beats are drained with ``o_tx_valid`` low, and its cells are freed
-and its credits returned as for a TLP that was sent. The consumption of a TLP
+the output register's valid gated by ``i_link_up`` and ``i_flush``. A flush
+counts as the link falling, because Link Disable starts it while the link is
+still up. Every TLP launched up to and including the cycle in which the link
+falls or the flush starts is dropped whole, and so is every TLP launched
+during the flush. The remaining beats of a dropped TLP are drained with
+``o_tx_valid`` low, and its cells are still read in chain order, so every cell
+but the head is freed by its ``RD_READ_FREE``. The consumption of a TLP
 launched in the cycle in which the link falls is not reported, because
 ``csw_fc`` clears the partner credits at the end of that cycle. The first
-launch after ``i_link_up`` rises is in the following cycle at the earliest.
+launch after ``i_link_up`` rises, or after the flush ends with the link up, is
+in the following cycle at the earliest.
+
+A TLP counts as sent when its end beat leaves the output register with the
+stream open (the registered keep flag set, ``i_link_up`` high and ``i_flush``
+low), and as dropped otherwise, including a TLP whose earlier beats went out.
+The outcome at the head is given in the following table. Port 0 keeps the
+first row for every class, because its link-down resets the core and its
+``i_flush`` is tied low. The flush logic is absent from port 0's build.
+
+==================== ============================ ==================================
+TLP                  Head cell                    Reported
+==================== ============================ ==================================
+Sent, any class      Freed with ``RD_FREE``       Credits on ``o_ret_*``
+Dropped, posted or   Freed with ``RD_FREE``       Credits on ``o_ret_*``, and one
+completion                                        ``o_drop_valid`` pulse with
+                                                  ``o_drop_cls`` in the same cycle
+Dropped, non-posted  Kept, handed over            ``o_ur_valid`` with ``o_ur``, no
+                                                  credit return
+==================== ============================ ==================================
+
+``o_ur`` carries the head cell and ``ret_src``, ``ret_cls`` and ``ret_data``
+of the TLP slot, and the Requester ID, Tag, TC and attributes {IDO, RO, NS}
+of the request's header. The header dwords sit in the cell in wire order
+(Interface specification, section 3.2), so byte k of the header is taken
+from bits 8k+7 to 8k of the cell. The fields are captured from the first
+beat of every non-posted TLP as it leaves the output register, sent or not,
+because the link can fall after that beat has gone out. One request at a
+time is held for its handover: while a dropped request waits, the first beat
+of the next non-posted TLP stays in the output register. ``o_ur_valid`` and
+``o_ur`` come from flops and are held until ``i_ur_ready`` is high, and the
+slot is freed in the cycle of that handshake.
+
+``o_idle`` is high when no TLP slot is held and no credit return is
+presented. The reader, the skid cells and the output register hold only
+beats of TLPs that hold slots, and a drop pulse never comes without its
+return, so the flag covers them too.
 
 6.6 Latency
 -----------
