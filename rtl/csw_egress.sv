@@ -967,7 +967,7 @@ module csw_egress
                     (o_tx_eop || (&o_tx_dwen))));
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_link_up) begin
+    if (!i_rst_n || !i_link_up || flush) begin
       in_tlp_r <= 1'b0;
     end else if (o_tx_valid && i_tx_ready) begin
       in_tlp_r <= !o_tx_eop;

@@ -189,6 +189,7 @@ class EgressEnv:
         self.live_prev  = 1
         self.idle_seen  = 0
         self.idle_checks = 0
+        self.held_first = 0            # cycles a request's first beat waited for a handover
 
     async def reset(self):
         dut = self.dut
@@ -415,6 +416,8 @@ class EgressEnv:
             store.fail(f"drop pulse missing, expected {self.drop_due[0]}")
 
         # Handover of a dropped request, held until taken
+        if self.ur_model() and value(dut.out_block):
+            self.held_first += 1
         if value(dut.o_ur_valid):
             self.on_ur(unpack(UR_REQ, value(dut.o_ur)), ur_ready)
         elif self.ur_waiting:
@@ -923,4 +926,39 @@ async def test_handover_backpressure(dut):
     env.check_end()
     assert env.urs == counts[CLS_NP]
     assert env.drops == {CLS_P: counts[CLS_P], CLS_CPL: counts[CLS_CPL]}, env.drops
-    dut._log.info("handed over %d requests in %d cycles", env.urs, env.cycle)
+    assert env.held_first, "no request waited behind a handover"
+    dut._log.info("handed over %d requests in %d cycles, first beats held %d cycles",
+                  env.urs, env.cycle, env.held_first)
+
+
+@cocotb.test()
+async def test_flush_link_still_up(dut):
+    """Link Disable: the flush starts with the link up, cuts the TLP being sent and sends nothing more."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 15)
+    await env.reset()
+    if not flush_port(env):
+        return
+    env.ready_rate = 0.8
+    env.ur_rate    = 0.5
+    for round_index in range(4):
+        first = env.add_tlp(cls=round_index % NUM_CLS, cells=env.rng.randint(3, 10))
+        for _ in range(10):
+            env.add_tlp(cells=env.rng.choice([1, 2, 5]))
+        for _ in range(400):
+            await env.step()
+            if env.sending and env.beat_index > 1:
+                break
+        else:
+            raise CheckError(f"TLP {first.number} round never started sending")
+
+        # Flush with the link up for a while, then the link falls as it will
+        start = env.cycle + 1
+        env.flush_cycles.update(range(start, start + 400))
+        env.link_down.update(range(start + 30, start + 420))
+        while env.cycle < start + 420:
+            await env.step()
+        if any(env.lists):
+            raise CheckError("the flush left TLPs listed")
+        await settle_idle(env, 4000)
+    env.check_end()
+    dut._log.info("dropped %d, handed over %d, drop pulses %s", env.dropped, env.urs, env.drops)
