@@ -3,7 +3,6 @@
 // =============================================================================
 
 csw_pkg.sv
-csw_fifo.sv
 csw_ram_sp.sv
 csw_store_arb.sv
 csw_store_bank.sv
