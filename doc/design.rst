@@ -12,7 +12,7 @@ Clarkia-PSW Design Specification
 The core contains eight units. Shared constants and types are in
 ``csw_pkg``. RAMs sit behind ``csw_ram_sp``, which instantiates an ASAP7
 fakeram macro when ``CSW_ASAP7_MACROS`` is defined and a behavioural model
-otherwise. ``csw_fifo`` is the common FIFO.
+otherwise.
 
 The units are listed in the following table.
 
