@@ -371,8 +371,7 @@ and counted:
 
 * the dwords received differ from the header size, the Length field (for TLPs
   with data) and the digest,
-* the payload exceeds the ingress bridge's Max_Payload_Size (512 bytes until
-  the PCI Express capability exists),
+* the payload exceeds the ingress bridge's Max_Payload_Size (section 9.4),
 * a memory request whose address range crosses a 4 KB boundary,
 * a reserved Fmt or Type encoding, or a TLP prefix,
 * a configuration or I/O request with Length other than 1, a Last DW BE other
@@ -436,3 +435,275 @@ to the first egress beat
 Latency is counted from the cycle in which a TLP's last beat is transferred
 (cycle 0) to the first cycle in which ``tx_valid`` is high with that TLP's
 first beat, on an otherwise idle switch with partner credits available.
+
+9. Configuration Registers
+==========================
+
+9.1 Bridges and access
+----------------------
+
+Each of the five bridges has a 4 KB configuration space: the Type 1 header at
+00h to 3Fh, the PCI Power Management capability at 40h, the PCI Express
+capability at 50h and a Vendor-Specific Extended Capability at 100h. The
+bridges are addressed as the following table shows (section 6.1 gives the
+routing of configuration requests).
+
+====== ==== ================= ====== ========
+Bridge Port Bus               Device Function
+====== ==== ================= ====== ========
+0      0    Captured bus      0      0
+1      1    Internal bus      0      0
+2      2    Internal bus      1      0
+3      3    Internal bus      2      0
+4      4    Internal bus      3      0
+====== ==== ================= ====== ========
+
+The internal bus is the secondary bus of bridge 0. The upstream bridge takes
+the Bus Number field of every Type 0 configuration write as its captured bus,
+which it uses in its Completer ID and Requester ID. A write changes only the bytes whose
+First DW byte enable is set and takes effect before its completion is sent.
+A read returns the whole dword.
+
+The attributes used in the tables are listed in the following table.
+
+====== =========================================================================
+Attr   Behaviour
+====== =========================================================================
+RO     Read only. Writes are ignored.
+RW     Read and write.
+RW1C   Set by the hardware event named. A write of 1 clears the bit and a write
+       of 0 has no effect. An event in the same cycle as the clearing write
+       leaves the bit set.
+RWS    Read and write, sticky: reset by ``i_rst_n`` only (section 9.7).
+====== =========================================================================
+
+Every bit of a listed register that no table row names is RO and reads 0.
+Every dword from 00h to FFFh that is not listed reads 0 and ignores writes. In
+the tables "up" is bridge 0, "down" is bridges 1 to 4, and k is the bridge's
+port index (0 to 4). Reset values are those after ``i_rst_n``.
+
+9.2 Type 1 header
+-----------------
+
+The Type 1 header is listed in the following table.
+
+====== ======= ============================= ===== =========== ===================================
+Offset Bits    Field                         Attr  Reset       Meaning
+====== ======= ============================= ===== =========== ===================================
+00h    15:0    Vendor ID                     RO    0000h       ``VENDOR_ID`` parameter
+00h    31:16   Device ID                     RO    0001h up,   ``UP_DEVICE_ID``, ``DN_DEVICE_ID``
+                                                   0002h down  parameters
+04h    0       I/O Space Enable              RW    0           I/O requests claimed (section 6.1)
+04h    1       Memory Space Enable           RW    0           Memory requests claimed
+04h    2       Bus Master Enable             RW    0           Requests forwarded upstream
+04h    6       Parity Error Response         RW    0           Enables Status bit 24
+04h    8       SERR# Enable                  RW    0           Enables ERR_NONFATAL and ERR_FATAL
+04h    10      Interrupt Disable             RW    0           Bridge's own INTx (port services)
+04h    20      Capabilities List             RO    1
+04h    24      Master Data Parity Error      RW1C  0           Poisoned completion received on port
+                                                               0 with Parity Error Response set
+04h    30      Signaled System Error         RW1C  0           ERR_NONFATAL or ERR_FATAL sent
+                                                               because SERR# Enable is set
+04h    31      Detected Parity Error         RW1C  0           Poisoned TLP received on port 0
+                                                               (bridge 0 only)
+08h    7:0     Revision ID                   RO    00h
+08h    31:8    Class Code                    RO    060400h     PCI-to-PCI bridge
+0Ch    7:0     Cache Line Size               RW    00h         No effect
+0Ch    23:16   Header Type                   RO    01h         Type 1, single function
+18h    7:0     Primary Bus Number            RW    00h
+18h    15:8    Secondary Bus Number          RW    00h
+18h    23:16   Subordinate Bus Number        RW    00h
+1Ch    3:0     I/O Base Addressing           RO    1h          32-bit I/O decode
+1Ch    7:4     I/O Base                      RW    0h          Address bits 15:12
+1Ch    11:8    I/O Limit Addressing          RO    1h          32-bit I/O decode
+1Ch    15:12   I/O Limit                     RW    0h          Address bits 15:12
+1Ch    24      Master Data Parity Error      RW1C  0           Poisoned completion received on port
+                                                               k with Bridge Control bit 16 set
+                                                               (down only)
+1Ch    30      Received System Error         RW1C  0           ERR_NONFATAL or ERR_FATAL received
+                                                               on port k (down only)
+1Ch    31      Detected Parity Error         RW1C  0           Poisoned TLP received on port k
+                                                               (down only)
+20h    15:4    Memory Base                   RW    000h        Address bits 31:20
+20h    31:20   Memory Limit                  RW    000h        Address bits 31:20
+24h    3:0     Prefetchable Base Addressing  RO    1h          64-bit decode
+24h    15:4    Prefetchable Base             RW    000h        Address bits 31:20
+24h    19:16   Prefetchable Limit Addressing RO    1h          64-bit decode
+24h    31:20   Prefetchable Limit            RW    000h        Address bits 31:20
+28h    31:0    Prefetchable Base Upper       RW    00000000h   Address bits 63:32
+2Ch    31:0    Prefetchable Limit Upper      RW    00000000h   Address bits 63:32
+30h    15:0    I/O Base Upper                RW    0000h       Address bits 31:16
+30h    31:16   I/O Limit Upper               RW    0000h       Address bits 31:16
+34h    7:0     Capabilities Pointer          RO    40h
+3Ch    7:0     Interrupt Line                RW    00h         No effect
+3Ch    15:8    Interrupt Pin                 RO    01h         00h when ``INTX_EN=0``
+3Ch    16      Parity Error Response Enable  RW    0           Enables Secondary Status bit 24
+3Ch    17      SERR# Enable                  RW    0           Forwarding of error messages
+                                                               received on port k
+3Ch    22      Secondary Bus Reset           RW    0           Hot reset of port k (down), of
+                                                               ports 1 to 4 (up)
+====== ======= ============================= ===== =========== ===================================
+
+Status bits 24, 30 and 31 and Secondary Status bits 24, 30 and 31 are set by
+errors that the switch detects, as specified with error reporting. The base address registers
+(10h, 14h) and the Expansion ROM base (38h) are not implemented and read 0.
+
+9.3 Power Management capability
+-------------------------------
+
+The PCI Power Management capability is listed in the following table.
+
+====== ======= ============================= ===== =========== ===================================
+Offset Bits    Field                         Attr  Reset       Meaning
+====== ======= ============================= ===== =========== ===================================
+40h    7:0     Capability ID                 RO    01h         Power Management
+40h    15:8    Next Capability Pointer       RO    50h
+40h    31:16   Power Management Capabilities RO    0003h       Version 3, no PME, D1, D2 or
+                                                               auxiliary current
+44h    1:0     PowerState                    RW    00b         00b D0, 11b D3hot
+44h    3       No_Soft_Reset                 RO    1           Registers kept from D3hot to D0
+====== ======= ============================= ===== =========== ===================================
+
+A write of 01b or 10b to PowerState leaves it unchanged. PME_En, Data_Select,
+Data_Scale, PME_Status, the bridge extensions and Data read 0. The transition
+from D3hot to D0 resets nothing.
+
+A bridge in D3hot stops forwarding. A memory or I/O request, or a message
+routed by address, whose route passes through a bridge in D3hot is
+unsupported: a non-posted request is answered with UR and a posted one is
+discarded and counted. The bridges on a route are the ingress bridge, the
+egress bridge, and the upstream bridge for every route that enters or leaves
+by port 0. A Type 1 configuration request forwarded through a downstream bridge
+in D3hot, converted or unchanged, is unsupported too. Configuration requests to
+the bridges themselves, completions, and messages not routed by address pass
+as in D0. The decision is part of the routing snapshot (section 6.1), so a TLP
+decoded before the PowerState write is routed as before it.
+
+9.4 PCI Express capability
+--------------------------
+
+The PCI Express capability (version 2) is listed in the following table. S is
+the maximum link speed, 0101b (32 GT/s) for the upstream bridge and 0100b
+(16 GT/s) for the downstream bridges.
+
+====== ======= ============================= ===== =========== ===================================
+Offset Bits    Field                         Attr  Reset       Meaning
+====== ======= ============================= ===== =========== ===================================
+50h    7:0     Capability ID                 RO    10h         PCI Express
+50h    15:8    Next Capability Pointer       RO    00h         Last in the list
+50h    19:16   Capability Version            RO    2h
+50h    23:20   Device/Port Type              RO    5h up,      Upstream or downstream switch port
+                                                   6h down
+50h    24      Slot Implemented              RO    0 up,       Down: 1 when ``HOTPLUG_EN=1``
+                                                   see meaning
+54h    2:0     Max_Payload_Size Supported    RO    010b        512 bytes
+54h    5       Extended Tag Field Supported  RO    1
+54h    15      Role-Based Error Reporting    RO    1
+58h    0       Correctable Error Reporting   RW    0           Enables ERR_COR
+                Enable
+58h    1       Non-Fatal Error Reporting     RW    0           Enables ERR_NONFATAL
+                Enable
+58h    2       Fatal Error Reporting Enable  RW    0           Enables ERR_FATAL
+58h    3       Unsupported Request Reporting RW    0           Enables messages for UR
+                Enable
+58h    4       Enable Relaxed Ordering       RW    1           No effect
+58h    7:5     Max_Payload_Size              RW    000b        Ingress check of port k, see below
+58h    8       Extended Tag Field Enable     RW    0           No effect
+58h    11      Enable No Snoop               RW    1           No effect
+58h    14:12   Max_Read_Request_Size         RW    010b        No effect
+58h    16      Correctable Error Detected    RW1C  0           Set by the error events
+58h    17      Non-Fatal Error Detected      RW1C  0           Set by the error events
+58h    18      Fatal Error Detected          RW1C  0           Set by the error events
+58h    19      Unsupported Request Detected  RW1C  0           Set by the error events
+5Ch    3:0     Max Link Speed                RO    S
+5Ch    9:4     Maximum Link Width            RO    04h         x4
+5Ch    20      Data Link Layer Link Active   RO    0 up,
+                Reporting Capable                  1 down
+5Ch    31:24   Port Number                   RO    k
+60h    4       Link Disable                  RW    0           Down only, RO 0 up, see below
+60h    5       Retrain Link                  RO    0           Writes have no effect
+60h    6       Common Clock Configuration    RW    0           No effect
+60h    7       Extended Synch                RW    0           No effect
+60h    19:16   Current Link Speed            RO    see meaning S while ``link_up``, else 0h
+60h    25:20   Negotiated Link Width         RO    see meaning 04h while ``link_up``, else 00h
+60h    29      Data Link Layer Link Active   RO    see meaning Down: ``link_up``. Up: 0
+64h    18:0    Slot Capabilities             RO    0
+64h    31:19   Physical Slot Number          RO    see meaning Down with ``HOTPLUG_EN=1``: k.
+                                                               Otherwise 0
+68h    31:0    Slot Control, Slot Status     RO    0
+6Ch    31:0    Root Control, Capabilities    RO    0
+70h    31:0    Root Status                   RO    0
+74h    31:0    Device Capabilities 2         RO    0
+78h    31:0    Device Control 2, Status 2    RO    0
+7Ch    7:1     Supported Link Speeds Vector  RO    1Fh up,     2.5 to 32 GT/s, 2.5 to 16 GT/s
+                                                   0Fh down
+80h    3:0     Target Link Speed             RWS   S           Stored, no effect
+80h    4       Enter Compliance              RWS   0           Stored, no effect
+80h    5       Hardware Autonomous Speed     RWS   0           Stored, no effect
+                Disable
+84h    31:0    Slot Capabilities 2           RO    0
+88h    31:0    Slot Control 2, Status 2      RO    0
+====== ======= ============================= ===== =========== ===================================
+
+Every other bit of Device Control (58h), Link Control (60h) and Link Control 2
+(80h) is RO 0, and Link Status 2 (80h, bits 31:16) reads 0. The slot registers
+belong to the port services, which are not built: no flop exists for them.
+
+The programmed Max_Payload_Size of bridge k sets the ingress check of port k
+(section 6.3). Encodings 000b, 001b and 010b allow 128, 256 and 512 bytes of
+payload. Encodings 011b to 111b are kept as written and read back, and the
+check uses 512 bytes for them. The reset value allows 128 bytes, so software
+must program 010b before sending larger TLPs through a port. A write takes
+effect for TLPs whose snapshot is taken after it.
+
+While Link Disable of downstream bridge k is set, ``link_enable`` of port k is
+low. The link goes down, is flushed as any link-down, and comes back once the
+bit is cleared and the flush has ended (section 5.2).
+
+9.5 Vendor-Specific Extended Capability
+---------------------------------------
+
+The Vendor-Specific Extended Capability holds the error counters of the bridge
+and is listed in the following table.
+
+====== ======= ============================= ===== =========== ===================================
+Offset Bits    Field                         Attr  Reset       Meaning
+====== ======= ============================= ===== =========== ===================================
+100h   15:0    Capability ID                 RO    000Bh       Vendor-Specific
+100h   19:16   Capability Version            RO    1h
+100h   31:20   Next Capability Offset        RO    000h        Last in the list
+104h   15:0    VSEC ID                       RO    0001h
+104h   19:16   VSEC Revision                 RO    0h
+104h   31:20   VSEC Length                   RO    018h        24 bytes
+108h   15:0    Malformed                     RO    0000h       Malformed TLPs and receiver
+                                                               overflows on port k
+10Ch   15:0    Unsupported                   RO    0000h       UR completions sent, unsupported
+                                                               posted requests and unroutable
+                                                               completions on port k
+110h   15:0    Flush Drop                    RO    0000h       Posted TLPs and completions dropped
+                                                               by link-down at port k. Up: 0
+114h   15:0    Flush UR                      RO    0000h       UR completions made by the flush
+                                                               of port k. Up: 0
+====== ======= ============================= ===== =========== ===================================
+
+The counters saturate at FFFFh, are sticky (section 9.7), and can be cleared
+only by ``i_rst_n``. Bits 31:16 of 108h to 114h read 0. Port 0 has no flush,
+so the upstream bridge's Flush Drop and Flush UR read 0.
+
+9.6 Reporting enables and status
+--------------------------------
+
+SERR# Enable, Parity Error Response, Bridge Control bits 16 and 17, the four
+reporting enables of Device Control and Link Disable are passed to the error
+unit. The Status, Secondary Status and Device Status bits are set in the cycle
+after the error unit reports the event, and a request accepted after that
+reads them set. Which event sets which bit, and which message it sends, is
+specified with error reporting.
+
+9.7 Reset
+---------
+
+``i_rst_n`` resets every register to the value in the tables. The core reset
+that follows an upstream link-down (section 5) resets every register except
+the RWS fields of Link Control 2 and the counters of 108h to 114h, which keep
+their values. The upstream bridge's bus number is reset with the header.
