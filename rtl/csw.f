@@ -21,6 +21,7 @@ csw_ingress_decode.sv
 csw_ingress_wbuf.sv
 csw_ingress.sv
 csw_egress.sv
+csw_cfg_pkg.sv
 csw_cfg_bridge.sv
 csw_cfg.sv
 csw_err_report.sv

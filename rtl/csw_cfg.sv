@@ -4,6 +4,7 @@
 
 module csw_cfg
   import csw_pkg::*;
+  import csw_cfg_pkg::*;
 #(
   parameter bit          HOTPLUG_EN   = 1'b1,
   parameter bit          INTX_EN      = 1'b1,
@@ -39,7 +40,6 @@ module csw_cfg
   // ===========================================================================
   // Request decode
   // ===========================================================================
-  localparam int            HDR_REGS  = 16;
   localparam int            BRIDGE_W  = $clog2(NUM_PORTS);
   localparam logic [7:0]    INT_PIN   = INTX_EN ? 8'h01 : 8'h00;
 
@@ -54,7 +54,8 @@ module csw_cfg
   logic                  up_hit;
   logic                  dn_hit;
   logic                  ur;
-  logic                  in_header;
+  cfg_slot_e             slot;
+  logic [NUM_SLOTS-1:0]  slot_sel;
   logic [BRIDGE_W-1:0]   target;
 
   assign o_req_ready = (state_r == S_IDLE);
@@ -63,8 +64,14 @@ module csw_cfg
   assign up_hit    = !i_req.type1 && (i_req.func == 3'd0);
   assign dn_hit    = i_req.type1 && (i_req.dev < 5'(NUM_PORTS - 1)) && (i_req.func == 3'd0);
   assign ur        = !up_hit && !dn_hit;
-  assign in_header = (i_req.reg_num < 10'(HDR_REGS));
   assign target    = up_hit ? '0 : BRIDGE_W'(i_req.dev) + 1'b1;
+
+  // One offset decode serves the five bridges
+  assign slot      = cfg_slot(i_req.reg_num);
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    assign slot_sel[s] = (slot == cfg_slot_e'(s));
+  end
 
   // ===========================================================================
   // Bridges
@@ -72,29 +79,34 @@ module csw_cfg
   logic [NUM_PORTS-1:0]        wr_en;
   logic [NUM_PORTS-1:0][31:0]  rd_data;
   logic [NUM_PORTS-1:0]        sec_bus_reset;
-  logic [3:0]                  rd_reg_r;
+  bridge_err_cfg_t [NUM_PORTS-1:0] err_cfg;
+  cfg_slot_e                   rd_slot_r;
 
   for (genvar b = 0; b < NUM_PORTS; b++) begin : g_bridge
-    assign wr_en[b] = accept && i_req.write && !ur && in_header && (target == BRIDGE_W'(b));
+    assign wr_en[b] = accept && i_req.write && !ur && (target == BRIDGE_W'(b));
 
     csw_cfg_bridge #(
-      .VENDOR_ID (VENDOR_ID),
-      .DEVICE_ID ((b == 0) ? UP_DEVICE_ID : DN_DEVICE_ID),
-      .INT_PIN   (INT_PIN)
+      .PORT_INDEX (b),
+      .HOTPLUG_EN (HOTPLUG_EN),
+      .VENDOR_ID  (VENDOR_ID),
+      .DEVICE_ID  ((b == 0) ? UP_DEVICE_ID : DN_DEVICE_ID),
+      .INT_PIN    (INT_PIN)
     ) u_bridge (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_wr_en          (wr_en[b]),
-      .i_wr_reg         (i_req.reg_num[3:0]),
-      .i_wr_be          (i_req.first_be),
-      .i_wr_data        (i_req.wdata),
-      .i_rd_reg         (rd_reg_r),
-      .o_rd_data        (rd_data[b]),
-      // Error status is set by containment, which is not built yet
-      .i_status_set     (i_err_set[b].status),
-      .i_sec_status_set (i_err_set[b].sec_status),
-      .o_cfg            (o_bridge_cfg[b]),
-      .o_sec_bus_reset  (sec_bus_reset[b])
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sticky_rst_n  (i_sticky_rst_n),
+      .i_wr_en         (wr_en[b]),
+      .i_wr_sel        (slot_sel),
+      .i_wr_be         (i_req.first_be),
+      .i_wr_data       (i_req.wdata),
+      .i_rd_slot       (rd_slot_r),
+      .o_rd_data       (rd_data[b]),
+      .i_link_up       (i_link_up[b]),
+      .i_err_set       (i_err_set[b]),
+      .i_err_cnt       (i_err_cnt[b]),
+      .o_cfg           (o_bridge_cfg[b]),
+      .o_err_cfg       (err_cfg[b]),
+      .o_sec_bus_reset (sec_bus_reset[b])
     );
   end
 
@@ -135,7 +147,6 @@ module csw_cfg
   // ===========================================================================
   logic                   write_r;
   logic                   ur_r;
-  logic                   in_header_r;
   logic [BRIDGE_W-1:0]    target_r;
   logic [CELL_W-1:0]      head_cell_r;
   logic [15:0]            req_id_r;
@@ -152,9 +163,8 @@ module csw_cfg
     if (accept) begin
       write_r     <= i_req.write;
       ur_r        <= ur;
-      in_header_r <= in_header;
       target_r    <= target;
-      rd_reg_r    <= i_req.reg_num[3:0];
+      rd_slot_r   <= slot;
     end
   end
 
@@ -180,7 +190,7 @@ module csw_cfg
     end
     if (state_r == S_READ) begin
       cpl_id_r    <= cpl_id;
-      data_r      <= (with_data && in_header_r) ? rd_data[target_r] : '0;
+      data_r      <= with_data ? rd_data[target_r] : '0;
     end
   end
 
@@ -207,20 +217,11 @@ module csw_cfg
   // ===========================================================================
   always_comb begin
     for (int b = 0; b < NUM_PORTS; b++) begin
-      o_err_cfg[b]                = '0;
-      o_err_cfg[b].bdf            = (b == 0) ? {own_bus_r, 8'h00}
-                                             : {o_bridge_cfg[0].sec_bus, 5'(b - 1), 3'd0};
-      o_err_cfg[b].serr_en        = o_bridge_cfg[b].serr_en;
-      o_err_cfg[b].parity_resp    = o_bridge_cfg[b].parity_resp;
-      o_err_cfg[b].bc_serr_en     = o_bridge_cfg[b].bc_serr_en;
+      o_err_cfg[b]     = err_cfg[b];
+      o_err_cfg[b].bdf = (b == 0) ? {own_bus_r, 8'h00}
+                                  : {o_bridge_cfg[0].sec_bus, 5'(b - 1), 3'd0};
     end
   end
-
-  // Capabilities, counters and the sticky reset are not placed yet
-  logic unused_ok;
-  assign unused_ok = HOTPLUG_EN ^ (^i_link_up) ^ i_sticky_rst_n ^ (^i_err_cnt)
-                   ^ (^{i_err_set[0].dev_status, i_err_set[1].dev_status, i_err_set[2].dev_status,
-                        i_err_set[3].dev_status, i_err_set[4].dev_status});
 
   // ===========================================================================
   // Assertions

@@ -1,5 +1,5 @@
 # =============================================================================
-# cfg_cases.py : csw_cfg smoke tests
+# cfg_cases.py : csw_cfg register and request tests
 # =============================================================================
 
 import cocotb
@@ -11,7 +11,65 @@ from unit_run import BRIDGE_CFG, BRIDGE_CFG_BITS, CFG_REQ, CPL_GEN, pack, unpack
 CPL_SC = 0
 CPL_UR = 1
 CLS_NP = 1
+NUM_PORTS = 5
 WAIT_CYCLES = 200                                # cycle watchdog of every handshake
+
+BRIDGE_ERR_CFG = [("bdf", 16), ("serr_en", 1), ("parity_resp", 1), ("bc_serr_en", 1),
+                  ("bc_parity_resp", 1), ("cor_rep_en", 1), ("nonfatal_rep_en", 1),
+                  ("fatal_rep_en", 1), ("ur_rep_en", 1), ("link_disable", 1)]
+BRIDGE_ERR_SET = [("status", 16), ("sec_status", 16), ("dev_status", 4)]
+ERR_CNT = [("malformed", 16), ("unsupported", 16), ("flush_drop", 16), ("flush_ur", 16)]
+
+ERR_CFG_BITS = sum(width for _, width in BRIDGE_ERR_CFG)
+ERR_SET_BITS = sum(width for _, width in BRIDGE_ERR_SET)
+ERR_CNT_BITS = sum(width for _, width in ERR_CNT)
+
+
+# -----------------------------------------------------------------------------
+# Register map of the interface specification, section 9
+# -----------------------------------------------------------------------------
+def max_speed(bridge: int) -> int:
+    return 0b0101 if bridge == 0 else 0b0100
+
+
+def reset_map(bridge: int, hotplug: int, intx: int) -> dict:
+    """Non-zero dwords after reset, by byte offset, with every link down."""
+    up = bridge == 0
+    slot = hotplug and not up
+    return {
+        0x000: (0x0001 if up else 0x0002) << 16,
+        0x004: 1 << 20,
+        0x008: 0x0604_0000,
+        0x00C: 0x0001_0000,
+        0x01C: 0x0000_0101,
+        0x024: 0x0001_0001,
+        0x034: 0x40,
+        0x03C: intx << 8,
+        0x040: 0x0003_5001,
+        0x044: 1 << 3,
+        0x050: (int(slot) << 24) | ((5 if up else 6) << 20) | (2 << 16) | 0x10,
+        0x054: 0x0000_8022,
+        0x058: 0x0000_2810,
+        0x05C: (bridge << 24) | (int(not up) << 20) | (4 << 4) | max_speed(bridge),
+        0x064: (bridge << 19) if slot else 0,
+        0x07C: (0b0011111 if up else 0b0001111) << 1,
+        0x080: max_speed(bridge),
+        0x100: 0x0001_000B,
+        0x104: 0x0180_0001,
+    }
+
+
+def rw_mask(bridge: int) -> dict:
+    return {
+        0x004: 0x0000_0547, 0x00C: 0x0000_00FF, 0x018: 0x00FF_FFFF, 0x01C: 0x0000_F0F0,
+        0x020: 0xFFF0_FFF0, 0x024: 0xFFF0_FFF0, 0x028: 0xFFFF_FFFF, 0x02C: 0xFFFF_FFFF,
+        0x030: 0xFFFF_FFFF, 0x03C: 0x0043_00FF, 0x058: 0x0000_79FF,
+        0x060: 0x0000_00C0 if bridge == 0 else 0x0000_00D0, 0x080: 0x0000_003F,
+    }
+
+
+W1C_MASK = {0x004: 0xC100_0000, 0x01C: 0xC100_0000, 0x058: 0x000F_0000}
+CHECKED_OFFSETS = list(range(0x000, 0x0A0, 4)) + list(range(0x0F8, 0x120, 4)) + [0x200, 0x800, 0xFFC]
 
 
 class CfgEnv:
@@ -39,23 +97,67 @@ class CfgEnv:
         word = int(self.dut.o_bridge_cfg.value) >> (index * BRIDGE_CFG_BITS)
         return unpack(BRIDGE_CFG, word & ((1 << BRIDGE_CFG_BITS) - 1))
 
+    def err_cfg(self, index: int) -> dict:
+        word = int(self.dut.o_err_cfg.value) >> (index * ERR_CFG_BITS)
+        return unpack(BRIDGE_ERR_CFG, word & ((1 << ERR_CFG_BITS) - 1))
+
+    def set_word(self, bridge: int, **fields) -> int:
+        return pack(BRIDGE_ERR_SET, fields) << (bridge * ERR_SET_BITS)
+
+    async def pulse_set(self, bridge: int, **fields):
+        self.dut.i_err_set.value = self.set_word(bridge, **fields)
+        await RisingEdge(self.dut.i_clk)
+        self.dut.i_err_set.value = 0
+
+    def set_counters(self, counts: list[dict]):
+        word = 0
+        for bridge, fields in enumerate(counts):
+            word |= pack(ERR_CNT, fields) << (bridge * ERR_CNT_BITS)
+        self.dut.i_err_cnt.value = word
+
+    @staticmethod
+    def target(bridge: int) -> dict:
+        return dict(bus=1) if bridge == 0 else dict(type1=1, bus=2, dev=bridge - 1)
+
+    async def read_at(self, bridge: int, offset: int) -> int:
+        return await self.read(offset >> 2, **self.target(bridge))
+
+    async def write_at(self, bridge: int, offset: int, data: int, be: int = 0xF, err_set: int = 0):
+        cpl = await self.access(True, offset >> 2, data, be=be, err_set=err_set, **self.target(bridge))
+        assert cpl["status"] == CPL_SC
+
+    async def core_reset(self, sticky: bool = False, cycles: int = 8):
+        """Core reset alone, or with the sticky reset as a block reset does."""
+        self.dut.i_rst_n.value = 0
+        if sticky:
+            self.dut.i_sticky_rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        self.dut.i_sticky_rst_n.value = 1
+        await RisingEdge(self.dut.i_clk)
+
     async def access(self, write: bool, reg: int, data: int = 0, be: int = 0xF, type1: int = 0,
                      bus: int = 0, dev: int = 0, func: int = 0, ready_delay: int = 0,
-                     check_visible=None) -> dict:
+                     check_visible=None, err_set: int = 0) -> dict:
         self.tag = (self.tag + 1) & 0xFF
         request = dict(head_cell=0x155 + self.tag, type1=type1, bus=bus, dev=dev, func=func,
                        reg_num=reg, first_be=be, write=int(write), wdata=data,
                        req_id=0x0100, tag=self.tag, tc=0, attr=0b010, req_data=1 if write else 0)
         self.dut.i_req.value = pack(CFG_REQ, request)
         self.dut.i_req_valid.value = 1
+        # An error set pulse is driven in the cycle the request is taken
+        self.dut.i_err_set.value = err_set
         for _ in range(WAIT_CYCLES):
             await ReadOnly()
             accepted = int(self.dut.o_req_ready.value)
+            assert accepted or not err_set, "request with a set pulse not taken at once"
             await RisingEdge(self.dut.i_clk)
             if accepted:
                 break
         assert accepted, f"request not accepted in {WAIT_CYCLES} cycles"
         self.dut.i_req_valid.value = 0
+        self.dut.i_err_set.value = 0
         if check_visible:
             await ReadOnly()
             check_visible(self)
@@ -106,7 +208,7 @@ async def test_identity_and_reset_values(dut):
     assert await env.read(0x09) == 0x0001_0001
     assert await env.read(0x0F) == int(dut.INTX_EN.value) << 8
     assert await env.read(0x00, type1=1, dev=3) == 0x0002_0000
-    assert await env.read(0x40) == 0
+    assert await env.read(0x10) == 0x0003_5001
     assert await env.read(0x3FF) == 0
 
 
@@ -146,7 +248,7 @@ async def test_windows_and_enables(dut):
             == (1, 1, 1, 1, 1)
 
     await env.access(True, 0x01, 0xFFFF_FFFF, type1=1, dev=1, check_visible=command_visible)
-    assert await env.read(0x01, type1=1, dev=1) == 0x0000_0547
+    assert await env.read(0x01, type1=1, dev=1) == 0x0010_0547
 
     await env.access(True, 0x08, 0xBEEF_C0DE, type1=1, dev=1)
     assert await env.read(0x08, type1=1, dev=1) == 0xBEE0_C0D0
@@ -167,7 +269,7 @@ async def test_windows_and_enables(dut):
     cfg = env.bridge(2)
     assert cfg["io_base"] == (0x1234 << 4) | 0xB
     assert cfg["io_limit"] == (0x5678 << 4) | 0xA
-    assert cfg["mps"] == 0b010 and cfg["d3hot"] == 0
+    assert cfg["mps"] == 0b000 and cfg["d3hot"] == 0
 
     # Read-only registers ignore writes
     await env.access(True, 0x02, 0xFFFF_FFFF, type1=1, dev=1)
@@ -202,3 +304,258 @@ async def test_unsupported(dut):
             assert cpl["cpl_id"] == 7 << 8, f"{kwargs}: completer {cpl['cpl_id']:#x}"
     for index in range(1, 5):
         assert env.bridge(index)["sub_bus"] == 0, "a UR write reached a bridge"
+
+
+# -----------------------------------------------------------------------------
+# Capabilities and register attributes
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_register_reset_values(dut):
+    env = CfgEnv(dut)
+    await env.start()
+    hotplug, intx = int(dut.HOTPLUG_EN.value), int(dut.INTX_EN.value)
+    for bridge in range(NUM_PORTS):
+        expected = reset_map(bridge, hotplug, intx)
+        for offset in CHECKED_OFFSETS:
+            value = await env.read_at(bridge, offset)
+            assert value == expected.get(offset, 0), \
+                f"bridge {bridge} {offset:#05x}: {value:#010x}, expected {expected.get(offset, 0):#010x}"
+        cfg, err = env.bridge(bridge), env.err_cfg(bridge)
+        assert (cfg["mps"], cfg["d3hot"]) == (0, 0)
+        assert {name: err[name] for name in err if name != "bdf"} == {name: 0 for name in err if name != "bdf"}
+
+
+@cocotb.test()
+async def test_register_attributes(dut):
+    """All ones then all zeros into every dword: RW bits follow, RO and RW1C bits do not."""
+    env = CfgEnv(dut)
+    await env.start()
+    hotplug, intx = int(dut.HOTPLUG_EN.value), int(dut.INTX_EN.value)
+    for bridge in range(NUM_PORTS):
+        expected = reset_map(bridge, hotplug, intx)
+        writable = rw_mask(bridge)
+        for offset in CHECKED_OFFSETS:
+            fixed = expected.get(offset, 0) & ~writable.get(offset, 0)
+            if offset == 0x044:
+                fixed |= 0b11
+            await env.write_at(bridge, offset, 0xFFFF_FFFF)
+            value = await env.read_at(bridge, offset)
+            assert value == fixed | writable.get(offset, 0), f"bridge {bridge} {offset:#05x} ones: {value:#010x}"
+            await env.write_at(bridge, offset, 0)
+            value = await env.read_at(bridge, offset)
+            assert value == fixed & ~0b11 if offset == 0x044 else value == fixed, \
+                f"bridge {bridge} {offset:#05x} zeros: {value:#010x}"
+
+
+@cocotb.test()
+async def test_power_state(dut):
+    env = CfgEnv(dut)
+    await env.start()
+    for bridge in (0, 3):
+        await env.write_at(bridge, 0x044, 0x0000_0003)
+        assert await env.read_at(bridge, 0x044) == 0x0000_000B
+        assert env.bridge(bridge)["d3hot"] == 1
+        assert [env.bridge(other)["d3hot"] for other in range(NUM_PORTS)].count(1) == 1
+
+        # D1 and D2 are not supported and leave the state alone
+        for unsupported in (0b01, 0b10):
+            await env.write_at(bridge, 0x044, unsupported)
+            assert await env.read_at(bridge, 0x044) == 0x0000_000B
+        await env.write_at(bridge, 0x044, 0, be=0b1110)
+        assert env.bridge(bridge)["d3hot"] == 1
+
+        # Configuration requests to a bridge in D3hot are served
+        await env.write_at(bridge, 0x018, 0x0003_0302)
+        assert await env.read_at(bridge, 0x018) == 0x0003_0302
+        await env.write_at(bridge, 0x044, 0xFFFF_FF00)
+        assert await env.read_at(bridge, 0x044) == 0x0000_0008
+        assert env.bridge(bridge)["d3hot"] == 0
+
+
+@cocotb.test()
+async def test_device_control(dut):
+    env = CfgEnv(dut)
+    await env.start()
+
+    def mps_visible(env):
+        assert env.bridge(2)["mps"] == 0b010
+
+    cpl = await env.access(True, 0x16, 0x0000_2850, type1=1, bus=2, dev=1, check_visible=mps_visible)
+    assert cpl["status"] == CPL_SC
+    assert [env.bridge(bridge)["mps"] for bridge in range(NUM_PORTS)] == [0, 0, 2, 0, 0]
+
+    # Encodings above 512 bytes are kept as written
+    for mps in (0b001, 0b111, 0b011, 0b000):
+        await env.write_at(4, 0x058, 0x0000_2810 | (mps << 5))
+        assert await env.read_at(4, 0x058) == 0x0000_2810 | (mps << 5)
+        assert env.bridge(4)["mps"] == mps
+
+    # Reporting enables, one at a time
+    names = ("cor_rep_en", "nonfatal_rep_en", "fatal_rep_en", "ur_rep_en")
+    for index, name in enumerate(names):
+        await env.write_at(0, 0x058, 1 << index, be=0b0001)
+        err = env.err_cfg(0)
+        assert [err[other] for other in names] == [int(other == name) for other in names], err
+    await env.write_at(0, 0x058, 0x0F, be=0b0010)
+    assert env.err_cfg(0)["ur_rep_en"] == 1, "byte 1 write reached byte 0"
+
+
+@cocotb.test()
+async def test_error_controls(dut):
+    env = CfgEnv(dut)
+    await env.start()
+    await env.write_at(0, 0x018, 0x0008_0201)
+    await env.access(True, 0x06, 0x0008_0201, bus=6)
+    for bridge in range(NUM_PORTS):
+        bdf = (6 << 8) if bridge == 0 else (2 << 8) | ((bridge - 1) << 3)
+        assert env.err_cfg(bridge)["bdf"] == bdf, f"bridge {bridge}: {env.err_cfg(bridge)}"
+
+    await env.write_at(2, 0x004, 1 << 8)
+    await env.write_at(2, 0x03C, 1 << 16)
+    err = env.err_cfg(2)
+    assert (err["serr_en"], err["parity_resp"], err["bc_serr_en"], err["bc_parity_resp"]) == (1, 0, 0, 1)
+    await env.write_at(2, 0x004, 1 << 6)
+    await env.write_at(2, 0x03C, 1 << 17)
+    err = env.err_cfg(2)
+    assert (err["serr_en"], err["parity_resp"], err["bc_serr_en"], err["bc_parity_resp"]) == (0, 1, 1, 0)
+    assert env.bridge(2)["bc_serr_en"] == 1 and env.bridge(2)["parity_resp"] == 1
+
+    # Link Disable exists on the downstream bridges only
+    await env.write_at(0, 0x060, 1 << 4)
+    assert env.err_cfg(0)["link_disable"] == 0
+    await env.write_at(3, 0x060, 1 << 4)
+    assert [env.err_cfg(bridge)["link_disable"] for bridge in range(NUM_PORTS)] == [0, 0, 0, 1, 0]
+    assert await env.read_at(3, 0x060) == 1 << 4
+    await env.write_at(3, 0x060, 0)
+    assert env.err_cfg(3)["link_disable"] == 0
+
+
+@cocotb.test()
+async def test_upstream_secondary_reset(dut):
+    env = CfgEnv(dut)
+    await env.start()
+    await env.write_at(0, 0x03C, 1 << 22)
+    await ReadOnly()
+    assert int(dut.o_up_sec_reset.value) == 1
+    assert int(dut.o_hot_reset.value) == 0, "the upstream bridge drives no hot reset of its own"
+    await RisingEdge(dut.i_clk)
+    await env.write_at(0, 0x03C, 0)
+    await ReadOnly()
+    assert int(dut.o_up_sec_reset.value) == 0
+
+
+@cocotb.test()
+async def test_status_bits(dut):
+    env = CfgEnv(dut)
+    await env.start()
+
+    # Status bits 24, 30, 31 set, other bits are not stored
+    await env.pulse_set(0, status=0xFFFF)
+    assert await env.read_at(0, 0x004) == 0xC110_0000
+    await env.pulse_set(2, sec_status=0xFFFF, dev_status=0b1111)
+    assert await env.read_at(2, 0x01C) == 0xC100_0101
+    assert await env.read_at(2, 0x058) == 0x000F_2810
+    for bridge in (1, 3, 4):
+        assert await env.read_at(bridge, 0x058) == 0x0000_2810
+
+    # Write one to clear, write zero leaves the bit
+    await env.write_at(0, 0x004, 0x4000_0000)
+    assert await env.read_at(0, 0x004) == 0x8110_0000
+    await env.write_at(2, 0x058, 0x0005_2810)
+    assert await env.read_at(2, 0x058) == 0x000A_2810
+    await env.write_at(2, 0x058, 0x000F_2810, be=0b1011)
+    assert await env.read_at(2, 0x058) == 0x000A_2810, "byte 2 cleared without its enable"
+
+    # A set in the cycle of the clearing write wins
+    await env.write_at(2, 0x058, 0x000F_2810, err_set=env.set_word(2, dev_status=0b0010))
+    assert await env.read_at(2, 0x058) == 0x0002_2810
+    await env.write_at(2, 0x01C, 0xFFFF_0000, err_set=env.set_word(2, sec_status=0x8000))
+    assert await env.read_at(2, 0x01C) == 0x8000_0101
+
+    # Core reset clears the status bits
+    await env.core_reset()
+    assert await env.read_at(2, 0x058) == 0x0000_2810
+    assert await env.read_at(2, 0x01C) == 0x0000_0101
+
+
+@cocotb.test()
+async def test_link_status(dut):
+    env = CfgEnv(dut)
+    await env.start()
+    for pattern in (0b00001, 0b10110, 0b11111, 0b00000):
+        dut.i_link_up.value = pattern
+        for bridge in range(NUM_PORTS):
+            up = (pattern >> bridge) & 1
+            expected = 0
+            if up:
+                expected = (max_speed(bridge) << 16) | (4 << 20) | (int(bridge != 0) << 29)
+            value = await env.read_at(bridge, 0x060)
+            assert value == expected, f"links {pattern:05b} bridge {bridge}: {value:#010x}"
+
+
+@cocotb.test()
+async def test_sticky_link_control2(dut):
+    env = CfgEnv(dut)
+    await env.start()
+    for bridge in range(NUM_PORTS):
+        await env.write_at(bridge, 0x080, 0x0000_0031 + bridge)
+        await env.write_at(bridge, 0x058, 0x0000_2850)
+        await env.write_at(bridge, 0x044, 0x3)
+    await env.write_at(0, 0x018, 0x0009_0201)
+
+    # The core reset alone keeps Link Control 2
+    await env.core_reset()
+    for bridge in range(NUM_PORTS):
+        assert await env.read_at(bridge, 0x080) == 0x0000_0031 + bridge
+        assert await env.read_at(bridge, 0x058) == 0x0000_2810
+        assert await env.read_at(bridge, 0x044) == 0x0000_0008
+        assert env.bridge(bridge)["d3hot"] == 0
+    assert await env.read_at(0, 0x018) == 0
+
+    # Byte enables apply to the sticky fields too
+    await env.write_at(1, 0x080, 0xFFFF_FF00, be=0b1110)
+    assert await env.read_at(1, 0x080) == 0x0000_0032
+
+    # The block reset clears them
+    await env.core_reset(sticky=True)
+    for bridge in range(NUM_PORTS):
+        assert await env.read_at(bridge, 0x080) == max_speed(bridge)
+
+
+@cocotb.test()
+async def test_counters(dut):
+    env = CfgEnv(dut)
+    await env.start()
+    counts = [dict(malformed=0x100 * b + 1, unsupported=0x100 * b + 2, flush_drop=0x100 * b + 3,
+                   flush_ur=0x100 * b + 4) for b in range(NUM_PORTS)]
+    counts[4] = dict(malformed=0xFFFF, unsupported=0x8000, flush_drop=0xFFFF, flush_ur=0x0001)
+    env.set_counters(counts)
+    for bridge in range(NUM_PORTS):
+        fields = counts[bridge]
+        expected = [fields["malformed"], fields["unsupported"],
+                    0 if bridge == 0 else fields["flush_drop"], 0 if bridge == 0 else fields["flush_ur"]]
+        for index, offset in enumerate((0x108, 0x10C, 0x110, 0x114)):
+            value = await env.read_at(bridge, offset)
+            assert value == expected[index], f"bridge {bridge} {offset:#05x}: {value:#x}"
+
+        # Read only
+        await env.write_at(bridge, 0x108, 0)
+        assert await env.read_at(bridge, 0x108) == fields["malformed"]
+
+    # The counters are read as they stand at the request
+    counts[1]["unsupported"] = 0x1234
+    env.set_counters(counts)
+    assert await env.read_at(1, 0x10C) == 0x1234
+
+
+@cocotb.test()
+async def test_extended_space(dut):
+    env = CfgEnv(dut)
+    await env.start()
+    for offset in (0x118, 0x11C, 0x140, 0x400, 0xFFC):
+        await env.write_at(2, offset, 0xFFFF_FFFF)
+        assert await env.read_at(2, offset) == 0
+    assert await env.read_at(2, 0x100) == 0x0001_000B
+    for offset in (0x048, 0x04C, 0x068, 0x06C, 0x070, 0x074, 0x078, 0x084, 0x088, 0x08C, 0x0FC):
+        await env.write_at(4, offset, 0xFFFF_FFFF)
+        assert await env.read_at(4, offset) == 0

@@ -16,7 +16,7 @@ CASE_DIR = Path(__file__).resolve().parent
 
 @pytest.mark.parametrize("intx_en", [1, 0])
 def test_cfg(intx_en):
-    files = ["csw_pkg.sv", "csw_cfg_bridge.sv", "csw_cfg.sv"]
+    files = ["csw_pkg.sv", "csw_cfg_pkg.sv", "csw_cfg_bridge.sv", "csw_cfg.sv"]
     failures = run_unit(f"cfg-intx{intx_en}", "csw_cfg", files, "cfg_cases", CASE_DIR,
                         parameters={"INTX_EN": intx_en, "HOTPLUG_EN": intx_en})
     assert not failures, "\n".join(failures)
