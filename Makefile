@@ -13,6 +13,7 @@ SHELL          := bash
 TOP            := csw_top
 FILE_LIST      := rtl/csw.f
 WAIVERS        := syn/lint_waivers.vlt
+REGS_HEADER    := include/csw_regs.h
 FLOW_DIR       := build/flow
 
 # Shipped builds
@@ -34,11 +35,12 @@ VERILATOR_LINT := verilator --lint-only --quiet -Wall --top-module $(TOP)
 SLANG_LINT     := slang -q --top $(TOP) -Wextra -Wno-useless-cast -Werror
 SLANG_DRIVERS  := slang -q --top $(TOP) -DSYNTHESIS \
                   -Werror=unassigned-variable -Werror=undriven-port -Werror=inferred-latch
+HEADER_LINT    := gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c
 
 LINT_TARGETS   := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS   := $(addprefix elab-,$(BUILDS))
 
-.PHONY: help lint test elab model mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: help lint lint-regs test elab model mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 help:
 	@echo "targets: lint test elab model mutants size synth clean"
@@ -48,12 +50,17 @@ help:
 # Lint
 # =============================================================================
 
-lint: $(LINT_TARGETS)
+lint: $(LINT_TARGETS) lint-regs
 
 $(LINT_TARGETS): lint-%:
 	$(VERILATOR_LINT) $(PARAMS_$*) $(WAIVERS) -F $(FILE_LIST)
 	$(SLANG_LINT) $(PARAMS_$*) -F $(FILE_LIST)
 	@echo "lint $*: clean"
+
+# The register header is compiled alone, so it must stand without includes
+lint-regs:
+	$(HEADER_LINT) $(REGS_HEADER)
+	@echo "lint regs: clean"
 
 # =============================================================================
 # Simulation
