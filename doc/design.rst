@@ -781,14 +781,44 @@ is high in cycle h+4.
 7. Configuration Space
 ======================
 
-``csw_cfg`` holds the Type 1 headers of the five bridges and presents the
-routing fields of each (``bridge_cfg_t``). It serves one request at a time.
-Type 0 requests go to the upstream bridge, which captures its bus number from
-every Type 0 write. Type 1 requests on the internal bus reach downstream bridge
-device+1 for function 0, and get UR otherwise. The completion is handed to the
-local writer, which writes it into the request's head cell and enqueues it on
-port 0's completion list with ``stamp_src`` 5 and the request's credits to
-return (non-posted, data credits of the request).
+``csw_cfg`` holds the configuration spaces of the five bridges and presents
+the routing fields of each (``bridge_cfg_t``) and its error controls
+(``bridge_err_cfg_t``). It serves one request at a time. Type 0 requests go to
+the upstream bridge, which captures its bus number from every Type 0 write.
+Type 1 requests on the internal bus reach downstream bridge device+1 for
+function 0, and get UR otherwise. The completion is handed to the local
+writer, which writes it into the request's head cell and enqueues it on port
+0's completion list with ``stamp_src`` 5 and the request's credits to return
+(non-posted, data credits of the request).
+
+A request takes three cycles, as the following table shows.
+
+===== ============ ==========================================================
+Cycle State        Work
+===== ============ ==========================================================
+0     ``S_IDLE``   Request accepted, offset decoded to a slot, write performed
+1     ``S_READ``   Read multiplexers of the five bridges, read data registered
+2     ``S_CPL``    Completion presented until the local writer takes it
+===== ============ ==========================================================
+
+The 10-bit dword index is decoded once, in ``csw_cfg``, into one of 32 slots
+(``csw_cfg_pkg``): one per dword that can read other than zero, and slot 0
+for every other dword. Writes use the slot as a one-hot select in the accept
+cycle, and reads use the registered slot, so the five bridges share one
+decoder and each bridge reads through a 32-way multiplexer on registered
+selects. Each ``csw_cfg_bridge`` stores only the writable and status bits of
+its registers. Every other field is a constant of its port index and the
+build parameters, and the link status fields and error counters are read
+straight from ``i_link_up`` and ``i_err_cnt``. Byte enables gate the register
+enables, so a write costs no multiplexer in front of the flops.
+
+The status bits are set by one-cycle pulses from ``csw_err`` (Status,
+Secondary Status and Device Status), and a set in the cycle of a clearing
+write wins. PowerState is one flop (D3hot) because only D0 and D3hot are
+supported. The Link Control 2 fields are the only flops on
+``i_sticky_rst_n``. The counters are held in ``csw_err``, which keeps them over
+the core reset. The upstream bridge's Secondary Bus Reset leaves as
+``o_up_sec_reset``, and ``csw_top`` turns it into the hot reset of ports 1 to 4.
 
 8. Local Writer and Link Enables
 ================================
