@@ -70,7 +70,11 @@ module csw_cfg
   assign slot      = cfg_slot(i_req.reg_num);
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
-    assign slot_sel[s] = (slot == cfg_slot_e'(s));
+    if (slot_writable(cfg_slot_e'(s))) begin : g_writable
+      assign slot_sel[s] = (slot == cfg_slot_e'(s));
+    end else begin : g_read_only
+      assign slot_sel[s] = 1'b0;
+    end
   end
 
   // ===========================================================================

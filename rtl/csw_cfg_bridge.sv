@@ -121,6 +121,10 @@ module csw_cfg_bridge
     localparam logic [31:0] RESET  = reset_value(SLOT) & (RW | W1C);
     localparam bit          STICKY = (SLOT == SLOT_LINK_CTL2);
 
+    if (((RW | W1C) != '0) && !slot_writable(SLOT)) begin : g_bad_slot
+      $error("slot %0d holds writable bits but gets no write select", i);
+    end
+
     if ((RW | W1C) == '0) begin : g_none
       assign stored[i] = '0;
     end else begin : g_store

@@ -45,42 +45,60 @@ package csw_cfg_pkg;
     SLOT_CNT_FLUSH  = 5'd31
   } cfg_slot_e;
 
+  // Slots holding a writable or status bit
+  function automatic bit slot_writable(input cfg_slot_e slot);
+    case (slot)
+      SLOT_CMD, SLOT_HDR, SLOT_BUS, SLOT_IO, SLOT_MEM, SLOT_PREF, SLOT_PREF_BASE,
+      SLOT_PREF_LIM, SLOT_IO_UPPER, SLOT_INTR, SLOT_PMCSR, SLOT_DEV_CTL,
+      SLOT_LINK_CTL, SLOT_LINK_CTL2: return 1'b1;
+      default:                       return 1'b0;
+    endcase
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Offset decode
   // ---------------------------------------------------------------------------
+  // Header and capabilities lie in dwords 00h to 3Fh, the VSEC in 40h to 47h
   function automatic cfg_slot_e cfg_slot(input logic [9:0] reg_num);
-    case ({reg_num, 2'b00})
-      12'h000: return SLOT_ID;
-      12'h004: return SLOT_CMD;
-      12'h008: return SLOT_CLASS;
-      12'h00C: return SLOT_HDR;
-      12'h018: return SLOT_BUS;
-      12'h01C: return SLOT_IO;
-      12'h020: return SLOT_MEM;
-      12'h024: return SLOT_PREF;
-      12'h028: return SLOT_PREF_BASE;
-      12'h02C: return SLOT_PREF_LIM;
-      12'h030: return SLOT_IO_UPPER;
-      12'h034: return SLOT_CAP_PTR;
-      12'h03C: return SLOT_INTR;
-      12'h040: return SLOT_PM_CAP;
-      12'h044: return SLOT_PMCSR;
-      12'h050: return SLOT_EXP_CAP;
-      12'h054: return SLOT_DEV_CAP;
-      12'h058: return SLOT_DEV_CTL;
-      12'h05C: return SLOT_LINK_CAP;
-      12'h060: return SLOT_LINK_CTL;
-      12'h064: return SLOT_SLOT_CAP;
-      12'h07C: return SLOT_LINK_CAP2;
-      12'h080: return SLOT_LINK_CTL2;
-      12'h100: return SLOT_VSEC_HDR;
-      12'h104: return SLOT_VSEC_ID;
-      12'h108: return SLOT_CNT_MALF;
-      12'h10C: return SLOT_CNT_UR;
-      12'h110: return SLOT_CNT_DROP;
-      12'h114: return SLOT_CNT_FLUSH;
-      default: return SLOT_NONE;
-    endcase
+    if (reg_num[9:6] == 4'h0) begin
+      case ({reg_num[5:0], 2'b00})
+        8'h00:   return SLOT_ID;
+        8'h04:   return SLOT_CMD;
+        8'h08:   return SLOT_CLASS;
+        8'h0C:   return SLOT_HDR;
+        8'h18:   return SLOT_BUS;
+        8'h1C:   return SLOT_IO;
+        8'h20:   return SLOT_MEM;
+        8'h24:   return SLOT_PREF;
+        8'h28:   return SLOT_PREF_BASE;
+        8'h2C:   return SLOT_PREF_LIM;
+        8'h30:   return SLOT_IO_UPPER;
+        8'h34:   return SLOT_CAP_PTR;
+        8'h3C:   return SLOT_INTR;
+        8'h40:   return SLOT_PM_CAP;
+        8'h44:   return SLOT_PMCSR;
+        8'h50:   return SLOT_EXP_CAP;
+        8'h54:   return SLOT_DEV_CAP;
+        8'h58:   return SLOT_DEV_CTL;
+        8'h5C:   return SLOT_LINK_CAP;
+        8'h60:   return SLOT_LINK_CTL;
+        8'h64:   return SLOT_SLOT_CAP;
+        8'h7C:   return SLOT_LINK_CAP2;
+        8'h80:   return SLOT_LINK_CTL2;
+        default: return SLOT_NONE;
+      endcase
+    end else if (reg_num[9:3] == 7'h08) begin
+      case ({reg_num[2:0], 2'b00})
+        5'h00:   return SLOT_VSEC_HDR;
+        5'h04:   return SLOT_VSEC_ID;
+        5'h08:   return SLOT_CNT_MALF;
+        5'h0C:   return SLOT_CNT_UR;
+        5'h10:   return SLOT_CNT_DROP;
+        5'h14:   return SLOT_CNT_FLUSH;
+        default: return SLOT_NONE;
+      endcase
+    end
+    return SLOT_NONE;
   endfunction
 
 endpackage
