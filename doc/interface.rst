@@ -460,9 +460,9 @@ Bridge Port Bus               Device Function
 
 The internal bus is the secondary bus of bridge 0. The upstream bridge takes
 the Bus Number field of every Type 0 configuration write as its captured bus,
-which it uses in its Completer ID and Requester ID. A write changes only the bytes whose
-First DW byte enable is set and takes effect before its completion is sent.
-A read returns the whole dword.
+which it uses in its Completer ID and Requester ID. A write changes only the
+bytes whose First DW byte enable is set and takes effect before its completion
+is sent. A read returns the whole dword.
 
 The attributes used in the tables are listed in the following table.
 
@@ -495,7 +495,7 @@ Offset Bits    Field                         Attr  Reset       Meaning
                                                    0002h down  parameters
 04h    0       I/O Space Enable              RW    0           I/O requests claimed (section 6.1)
 04h    1       Memory Space Enable           RW    0           Memory requests claimed
-04h    2       Bus Master Enable             RW    0           Requests forwarded upstream
+04h    2       Bus Master Enable             RW    0           Requests from the secondary side
 04h    6       Parity Error Response         RW    0           Enables Status bit 24
 04h    8       SERR# Enable                  RW    0           Enables ERR_NONFATAL and ERR_FATAL
 04h    10      Interrupt Disable             RW    0           Bridge's own INTx (port services)
