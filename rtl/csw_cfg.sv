@@ -66,16 +66,51 @@ module csw_cfg
   assign ur        = !up_hit && !dn_hit;
   assign target    = up_hit ? '0 : BRIDGE_W'(i_req.dev) + 1'b1;
 
-  // One offset decode serves the five bridges
-  assign slot      = cfg_slot(i_req.reg_num);
+  // One offset decode serves the five bridges. The dword index is split into
+  // a region and two 3-bit fields, each decoded once, so a slot hit is one AND.
+  logic       in_header;
+  logic       in_vsec;
+  logic [7:0] row_hit;
+  logic [7:0] col_hit;
+  logic [NUM_SLOTS-1:0] slot_hit;
+
+  assign in_header = (i_req.reg_num[9:6] == 4'h0);
+  assign in_vsec   = (i_req.reg_num[9:3] == 7'h08);
+
+  for (genvar n = 0; n < 8; n++) begin : g_predecode
+    assign row_hit[n] = (i_req.reg_num[5:3] == 3'(n));
+    assign col_hit[n] = (i_req.reg_num[2:0] == 3'(n));
+  end
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    localparam logic [11:0] OFFSET = slot_offset(cfg_slot_e'(s));
+
+    if (!slot_used(cfg_slot_e'(s))) begin : g_unused
+      assign slot_hit[s] = 1'b0;
+    end else if (OFFSET[11:8] == 4'h0) begin : g_header
+      assign slot_hit[s] = in_header && row_hit[OFFSET[7:5]] && col_hit[OFFSET[4:2]];
+    end else begin : g_vsec
+      assign slot_hit[s] = in_vsec && col_hit[OFFSET[4:2]];
+    end
+
     if (slot_writable(cfg_slot_e'(s))) begin : g_writable
-      assign slot_sel[s] = (slot == cfg_slot_e'(s));
+      assign slot_sel[s] = slot_hit[s];
     end else begin : g_read_only
       assign slot_sel[s] = 1'b0;
     end
   end
+
+  // At most one slot hits, so the slot number is the OR of the hits
+  logic [CFG_SLOT_W-1:0] slot_code;
+
+  always_comb begin
+    slot_code = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_code = slot_code | (slot_hit[s] ? CFG_SLOT_W'(s) : '0);
+    end
+  end
+
+  assign slot = cfg_slot_e'(slot_code);
 
   // ===========================================================================
   // Bridges
@@ -233,6 +268,8 @@ module csw_cfg
 `ifndef SYNTHESIS
   a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && !o_req_ready |=> i_req_valid && $stable(i_req));
+  a_one_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid |-> $onehot0(slot_hit));
   a_cpl_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(o_cpl));
   a_one_at_a_time : assert property (@(posedge i_clk) disable iff (!i_rst_n)

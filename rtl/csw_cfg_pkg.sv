@@ -58,49 +58,46 @@ package csw_cfg_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Offset decode
+  // Byte offsets
   // ---------------------------------------------------------------------------
-  // Header and capabilities lie in dwords 00h to 3Fh, the VSEC in 40h to 47h
-  function automatic cfg_slot_e cfg_slot(input logic [9:0] reg_num);
-    if (reg_num[9:6] == 4'h0) begin
-      case ({reg_num[5:0], 2'b00})
-        8'h00:   return SLOT_ID;
-        8'h04:   return SLOT_CMD;
-        8'h08:   return SLOT_CLASS;
-        8'h0C:   return SLOT_HDR;
-        8'h18:   return SLOT_BUS;
-        8'h1C:   return SLOT_IO;
-        8'h20:   return SLOT_MEM;
-        8'h24:   return SLOT_PREF;
-        8'h28:   return SLOT_PREF_BASE;
-        8'h2C:   return SLOT_PREF_LIM;
-        8'h30:   return SLOT_IO_UPPER;
-        8'h34:   return SLOT_CAP_PTR;
-        8'h3C:   return SLOT_INTR;
-        8'h40:   return SLOT_PM_CAP;
-        8'h44:   return SLOT_PMCSR;
-        8'h50:   return SLOT_EXP_CAP;
-        8'h54:   return SLOT_DEV_CAP;
-        8'h58:   return SLOT_DEV_CTL;
-        8'h5C:   return SLOT_LINK_CAP;
-        8'h60:   return SLOT_LINK_CTL;
-        8'h64:   return SLOT_SLOT_CAP;
-        8'h7C:   return SLOT_LINK_CAP2;
-        8'h80:   return SLOT_LINK_CTL2;
-        default: return SLOT_NONE;
-      endcase
-    end else if (reg_num[9:3] == 7'h08) begin
-      case ({reg_num[2:0], 2'b00})
-        5'h00:   return SLOT_VSEC_HDR;
-        5'h04:   return SLOT_VSEC_ID;
-        5'h08:   return SLOT_CNT_MALF;
-        5'h0C:   return SLOT_CNT_UR;
-        5'h10:   return SLOT_CNT_DROP;
-        5'h14:   return SLOT_CNT_FLUSH;
-        default: return SLOT_NONE;
-      endcase
-    end
-    return SLOT_NONE;
+  // Slots that no register uses return 000h and are never selected
+  function automatic logic [11:0] slot_offset(input cfg_slot_e slot);
+    case (slot)
+      SLOT_ID:        return 12'h000;
+      SLOT_CMD:       return 12'h004;
+      SLOT_CLASS:     return 12'h008;
+      SLOT_HDR:       return 12'h00C;
+      SLOT_BUS:       return 12'h018;
+      SLOT_IO:        return 12'h01C;
+      SLOT_MEM:       return 12'h020;
+      SLOT_PREF:      return 12'h024;
+      SLOT_PREF_BASE: return 12'h028;
+      SLOT_PREF_LIM:  return 12'h02C;
+      SLOT_IO_UPPER:  return 12'h030;
+      SLOT_CAP_PTR:   return 12'h034;
+      SLOT_INTR:      return 12'h03C;
+      SLOT_PM_CAP:    return 12'h040;
+      SLOT_PMCSR:     return 12'h044;
+      SLOT_EXP_CAP:   return 12'h050;
+      SLOT_DEV_CAP:   return 12'h054;
+      SLOT_DEV_CTL:   return 12'h058;
+      SLOT_LINK_CAP:  return 12'h05C;
+      SLOT_LINK_CTL:  return 12'h060;
+      SLOT_SLOT_CAP:  return 12'h064;
+      SLOT_LINK_CAP2: return 12'h07C;
+      SLOT_LINK_CTL2: return 12'h080;
+      SLOT_VSEC_HDR:  return 12'h100;
+      SLOT_VSEC_ID:   return 12'h104;
+      SLOT_CNT_MALF:  return 12'h108;
+      SLOT_CNT_UR:    return 12'h10C;
+      SLOT_CNT_DROP:  return 12'h110;
+      SLOT_CNT_FLUSH: return 12'h114;
+      default:        return 12'h000;
+    endcase
+  endfunction
+
+  function automatic bit slot_used(input cfg_slot_e slot);
+    return (slot == SLOT_ID) || (slot_offset(slot) != 12'h000);
   endfunction
 
 endpackage
