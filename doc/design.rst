@@ -803,10 +803,12 @@ Cycle State        Work
 
 The 10-bit dword index is decoded once, in ``csw_cfg``, into one of 32 slots
 (``csw_cfg_pkg``): one per dword that can read other than zero, and slot 0
-for every other dword. Writes use the slot as a one-hot select in the accept
-cycle, and reads use the registered slot, so the five bridges share one
-decoder and each bridge reads through a 32-way multiplexer on registered
-selects. Each ``csw_cfg_bridge`` stores only the writable and status bits of
+for every other dword. The decode splits the index into a region and two
+3-bit fields, so each slot hit is a single AND of predecoded lines. Writes use
+the hits as one-hot selects in the accept cycle, and reads use the registered
+slot number, so the five bridges share one decoder and each bridge reads
+through a 32-way multiplexer on registered selects. The slot numbers place
+registers with the same live bits on common branches of that multiplexer. Each ``csw_cfg_bridge`` stores only the writable and status bits of
 its registers. Every other field is a constant of its port index and the
 build parameters, and the link status fields and error counters are read
 straight from ``i_link_up`` and ``i_err_cnt``. Byte enables gate the register
