@@ -502,6 +502,7 @@ Offset Bits    Field                         Attr  Reset       Meaning
 04h    20      Capabilities List             RO    1
 04h    24      Master Data Parity Error      RW1C  0           Poisoned completion received on port
                                                                0 with Parity Error Response set
+                                                               (bridge 0 only)
 04h    30      Signaled System Error         RW1C  0           ERR_NONFATAL or ERR_FATAL sent
                                                                because SERR# Enable is set
 04h    31      Detected Parity Error         RW1C  0           Poisoned TLP received on port 0
