@@ -4,6 +4,7 @@
 
 module csw_cfg
   import csw_pkg::*;
+  import csw_cfg_pkg::*;
 #(
   parameter bit          HOTPLUG_EN   = 1'b1,
   parameter bit          INTX_EN      = 1'b1,
@@ -39,7 +40,6 @@ module csw_cfg
   // ===========================================================================
   // Request decode
   // ===========================================================================
-  localparam int            HDR_REGS  = 16;
   localparam int            BRIDGE_W  = $clog2(NUM_PORTS);
   localparam logic [7:0]    INT_PIN   = INTX_EN ? 8'h01 : 8'h00;
 
@@ -54,7 +54,8 @@ module csw_cfg
   logic                  up_hit;
   logic                  dn_hit;
   logic                  ur;
-  logic                  in_header;
+  cfg_slot_e             slot;
+  logic [NUM_SLOTS-1:0]  slot_sel;
   logic [BRIDGE_W-1:0]   target;
 
   assign o_req_ready = (state_r == S_IDLE);
@@ -63,8 +64,53 @@ module csw_cfg
   assign up_hit    = !i_req.type1 && (i_req.func == 3'd0);
   assign dn_hit    = i_req.type1 && (i_req.dev < 5'(NUM_PORTS - 1)) && (i_req.func == 3'd0);
   assign ur        = !up_hit && !dn_hit;
-  assign in_header = (i_req.reg_num < 10'(HDR_REGS));
   assign target    = up_hit ? '0 : BRIDGE_W'(i_req.dev) + 1'b1;
+
+  // One offset decode serves the five bridges. The dword index is split into
+  // a region and two 3-bit fields, each decoded once, so a slot hit is one AND.
+  logic       in_header;
+  logic       in_vsec;
+  logic [7:0] row_hit;
+  logic [7:0] col_hit;
+  logic [NUM_SLOTS-1:0] slot_hit;
+
+  assign in_header = (i_req.reg_num[9:6] == 4'h0);
+  assign in_vsec   = (i_req.reg_num[9:3] == 7'h08);
+
+  for (genvar n = 0; n < 8; n++) begin : g_predecode
+    assign row_hit[n] = (i_req.reg_num[5:3] == 3'(n));
+    assign col_hit[n] = (i_req.reg_num[2:0] == 3'(n));
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    localparam logic [11:0] OFFSET = slot_offset(cfg_slot_e'(s));
+
+    if (!slot_used(cfg_slot_e'(s))) begin : g_unused
+      assign slot_hit[s] = 1'b0;
+    end else if (OFFSET[11:8] == 4'h0) begin : g_header
+      assign slot_hit[s] = in_header && row_hit[OFFSET[7:5]] && col_hit[OFFSET[4:2]];
+    end else begin : g_vsec
+      assign slot_hit[s] = in_vsec && col_hit[OFFSET[4:2]];
+    end
+
+    if (slot_writable(cfg_slot_e'(s))) begin : g_writable
+      assign slot_sel[s] = slot_hit[s];
+    end else begin : g_read_only
+      assign slot_sel[s] = 1'b0;
+    end
+  end
+
+  // At most one slot hits, so the slot number is the OR of the hits
+  logic [CFG_SLOT_W-1:0] slot_code;
+
+  always_comb begin
+    slot_code = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      slot_code = slot_code | (slot_hit[s] ? CFG_SLOT_W'(s) : '0);
+    end
+  end
+
+  assign slot = cfg_slot_e'(slot_code);
 
   // ===========================================================================
   // Bridges
@@ -72,29 +118,34 @@ module csw_cfg
   logic [NUM_PORTS-1:0]        wr_en;
   logic [NUM_PORTS-1:0][31:0]  rd_data;
   logic [NUM_PORTS-1:0]        sec_bus_reset;
-  logic [3:0]                  rd_reg_r;
+  bridge_err_cfg_t [NUM_PORTS-1:0] err_cfg;
+  cfg_slot_e                   rd_slot_r;
 
   for (genvar b = 0; b < NUM_PORTS; b++) begin : g_bridge
-    assign wr_en[b] = accept && i_req.write && !ur && in_header && (target == BRIDGE_W'(b));
+    assign wr_en[b] = accept && i_req.write && !ur && (target == BRIDGE_W'(b));
 
     csw_cfg_bridge #(
-      .VENDOR_ID (VENDOR_ID),
-      .DEVICE_ID ((b == 0) ? UP_DEVICE_ID : DN_DEVICE_ID),
-      .INT_PIN   (INT_PIN)
+      .PORT_INDEX (b),
+      .HOTPLUG_EN (HOTPLUG_EN),
+      .VENDOR_ID  (VENDOR_ID),
+      .DEVICE_ID  ((b == 0) ? UP_DEVICE_ID : DN_DEVICE_ID),
+      .INT_PIN    (INT_PIN)
     ) u_bridge (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_wr_en          (wr_en[b]),
-      .i_wr_reg         (i_req.reg_num[3:0]),
-      .i_wr_be          (i_req.first_be),
-      .i_wr_data        (i_req.wdata),
-      .i_rd_reg         (rd_reg_r),
-      .o_rd_data        (rd_data[b]),
-      // Error status is set by containment, which is not built yet
-      .i_status_set     (i_err_set[b].status),
-      .i_sec_status_set (i_err_set[b].sec_status),
-      .o_cfg            (o_bridge_cfg[b]),
-      .o_sec_bus_reset  (sec_bus_reset[b])
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sticky_rst_n  (i_sticky_rst_n),
+      .i_wr_en         (wr_en[b]),
+      .i_wr_sel        (slot_sel),
+      .i_wr_be         (i_req.first_be),
+      .i_wr_data       (i_req.wdata),
+      .i_rd_slot       (rd_slot_r),
+      .o_rd_data       (rd_data[b]),
+      .i_link_up       (i_link_up[b]),
+      .i_err_set       (i_err_set[b]),
+      .i_err_cnt       (i_err_cnt[b]),
+      .o_cfg           (o_bridge_cfg[b]),
+      .o_err_cfg       (err_cfg[b]),
+      .o_sec_bus_reset (sec_bus_reset[b])
     );
   end
 
@@ -135,7 +186,6 @@ module csw_cfg
   // ===========================================================================
   logic                   write_r;
   logic                   ur_r;
-  logic                   in_header_r;
   logic [BRIDGE_W-1:0]    target_r;
   logic [CELL_W-1:0]      head_cell_r;
   logic [15:0]            req_id_r;
@@ -152,9 +202,8 @@ module csw_cfg
     if (accept) begin
       write_r     <= i_req.write;
       ur_r        <= ur;
-      in_header_r <= in_header;
       target_r    <= target;
-      rd_reg_r    <= i_req.reg_num[3:0];
+      rd_slot_r   <= slot;
     end
   end
 
@@ -180,7 +229,7 @@ module csw_cfg
     end
     if (state_r == S_READ) begin
       cpl_id_r    <= cpl_id;
-      data_r      <= (with_data && in_header_r) ? rd_data[target_r] : '0;
+      data_r      <= with_data ? rd_data[target_r] : '0;
     end
   end
 
@@ -207,20 +256,11 @@ module csw_cfg
   // ===========================================================================
   always_comb begin
     for (int b = 0; b < NUM_PORTS; b++) begin
-      o_err_cfg[b]                = '0;
-      o_err_cfg[b].bdf            = (b == 0) ? {own_bus_r, 8'h00}
-                                             : {o_bridge_cfg[0].sec_bus, 5'(b - 1), 3'd0};
-      o_err_cfg[b].serr_en        = o_bridge_cfg[b].serr_en;
-      o_err_cfg[b].parity_resp    = o_bridge_cfg[b].parity_resp;
-      o_err_cfg[b].bc_serr_en     = o_bridge_cfg[b].bc_serr_en;
+      o_err_cfg[b]     = err_cfg[b];
+      o_err_cfg[b].bdf = (b == 0) ? {own_bus_r, 8'h00}
+                                  : {o_bridge_cfg[0].sec_bus, 5'(b - 1), 3'd0};
     end
   end
-
-  // Capabilities, counters and the sticky reset are not placed yet
-  logic unused_ok;
-  assign unused_ok = HOTPLUG_EN ^ (^i_link_up) ^ i_sticky_rst_n ^ (^i_err_cnt)
-                   ^ (^{i_err_set[0].dev_status, i_err_set[1].dev_status, i_err_set[2].dev_status,
-                        i_err_set[3].dev_status, i_err_set[4].dev_status});
 
   // ===========================================================================
   // Assertions
@@ -228,6 +268,8 @@ module csw_cfg
 `ifndef SYNTHESIS
   a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid && !o_req_ready |=> i_req_valid && $stable(i_req));
+  a_one_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid |-> $onehot0(slot_hit));
   a_cpl_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(o_cpl));
   a_one_at_a_time : assert property (@(posedge i_clk) disable iff (!i_rst_n)
