@@ -191,12 +191,19 @@ def closed_windows():
     return dict(mem=(0xFFF0_0000, 0), pref=(0xFFFF_FFFF_FFF0_0000, 0), io=(0xF000, 0))
 
 
+# Device Control: Max_Payload_Size and Max_Read_Request_Size 512 bytes,
+# Relaxed Ordering and No Snoop enabled
+DEV_CONTROL_REG = 0x16
+DEV_CONTROL_512 = 0x0000_2850
+
+
 def setup_writes(command=CMD_ALL, downstream_command=None):
     """Configuration writes that program the test topology, in order."""
     writes = []
     writes.append(cfg_write(UP_BUS, 0, 0, 0x06, (SUB_BUS << 16) | (INTERNAL_BUS << 8) | UP_BUS, type1=False))
     for register, value in window_registers(UPSTREAM_WINDOWS).items():
         writes.append(cfg_write(UP_BUS, 0, 0, register, value, type1=False))
+    writes.append(cfg_write(UP_BUS, 0, 0, DEV_CONTROL_REG, DEV_CONTROL_512, type1=False))
     writes.append(cfg_write(UP_BUS, 0, 0, 0x01, command, type1=False))
     for port, bridge in DOWNSTREAM.items():
         device = port - 1
@@ -204,6 +211,7 @@ def setup_writes(command=CMD_ALL, downstream_command=None):
         writes.append(cfg_write(INTERNAL_BUS, device, 0, 0x06, bus_value))
         for register, value in window_registers(bridge).items():
             writes.append(cfg_write(INTERNAL_BUS, device, 0, register, value))
+        writes.append(cfg_write(INTERNAL_BUS, device, 0, DEV_CONTROL_REG, DEV_CONTROL_512))
         cmd = command if downstream_command is None else downstream_command
         writes.append(cfg_write(INTERNAL_BUS, device, 0, 0x01, cmd))
     return [retag(write, 0x40 + index) for index, write in enumerate(writes)]
