@@ -96,7 +96,7 @@ class SwitchModel:
     # State
     # -------------------------------------------------------------------------
     def reset(self):
-        self.bridges = [BridgeRegs() for _ in range(NUM_PORTS)]
+        self.bridges = [BridgeRegs(port) for port in range(NUM_PORTS)]
         self.captured_bus = 0
         self.link = [True] * NUM_PORTS
         self.pending = [[] for _ in range(NUM_PORTS)]
@@ -113,12 +113,20 @@ class SwitchModel:
 
     def link_down(self, port):
         self.link[port] = False
+        self.bridges[port].link_up = False
         self.consumed[port] = [[0, 0] for _ in range(3)]
         self.unclassified[port] = []
         self.limits[port] = [None] * 3
 
     def link_up(self, port):
         self.link[port] = True
+        self.bridges[port].link_up = True
+
+    def bridges_core_reset(self):
+        """Configuration state after the upstream link-down reset: sticky fields stay."""
+        for bridge in self.bridges:
+            bridge.core_reset()
+        self.captured_bus = 0
 
     def set_credit_limit(self, port, cls, hdr, data):
         """Advertised limit of a class, used to predict receiver overflow."""
@@ -150,7 +158,7 @@ class SwitchModel:
             self._consume(port, hdr.cls, need)
 
         # Malformed
-        fault = self._malformed(hdr, tlp)
+        fault = self._malformed(hdr, tlp, self.bridges[port].mps_bytes)
         if fault:
             self.counters["malformed"][port] += 1
             if hdr.cls is not None:
@@ -283,7 +291,7 @@ class SwitchModel:
     # -------------------------------------------------------------------------
     # Malformed rules
     # -------------------------------------------------------------------------
-    def _malformed(self, hdr, tlp):
+    def _malformed(self, hdr, tlp, mps=MPS_BYTES):
         if hdr.kind == "prefix":
             return "TLP prefix"
         if hdr.kind == "reserved":
@@ -291,8 +299,8 @@ class SwitchModel:
         received = len(tlp) // 4
         if received != hdr.expected_dw:
             return f"{received} dwords received, header implies {hdr.expected_dw}"
-        if hdr.has_data and hdr.length * 4 > MPS_BYTES:
-            return f"payload of {hdr.length * 4} bytes above Max_Payload_Size"
+        if hdr.has_data and hdr.length * 4 > mps:
+            return f"payload of {hdr.length * 4} bytes above Max_Payload_Size of {mps}"
         if hdr.kind in ("mem", "memlk", "atomic") and (hdr.address & 0xFFF) + hdr.length * 4 > 0x1000:
             return "crosses a 4 KB boundary"
         if hdr.kind in ("cfg0", "cfg1", "io"):
@@ -350,7 +358,7 @@ class SwitchModel:
                 return None, f"upstream bridge {space} Space Enable off"
             if enables and not self._space_en(self.bridges[target], io):
                 return None, f"bridge {target} {space} Space Enable off"
-            return self._link_check(target)
+            return self._power_check(port, *self._link_check(target))
 
         if enables and not self.bridges[port].bus_master:
             return None, f"bridge {port} Bus Master Enable off"
@@ -361,17 +369,29 @@ class SwitchModel:
             target = hits[0]
             if enables and self.PEER_NEEDS_SPACE_EN and not self._space_en(self.bridges[target], io):
                 return None, f"bridge {target} {space} Space Enable off"
-            return self._link_check(target)
+            return self._power_check(port, *self._link_check(target))
         if self._claims(up, address, io):
             return None, f"{space} address {address:#x} in the upstream bridge's window only"
         if enables and not up.bus_master:
             return None, "upstream bridge Bus Master Enable off"
-        return UPSTREAM, ""
+        return self._power_check(port, UPSTREAM, "")
 
     def _link_check(self, egress):
         if not self.link[egress]:
             return None, f"link of port {egress} down"
         return egress, ""
+
+    def _power_check(self, port, egress, why):
+        """Address routes through a bridge in D3hot are unsupported."""
+        if egress is None:
+            return egress, why
+        passed = {port, egress}
+        if UPSTREAM in passed:
+            passed.add(UPSTREAM)
+        for index in sorted(passed):
+            if self.bridges[index].d3hot:
+                return None, f"bridge {index} in D3hot"
+        return egress, why
 
     def _route_id(self, port, bus):
         up = self.bridges[UPSTREAM]
@@ -410,6 +430,8 @@ class SwitchModel:
                                              f"device {hdr.device} on the secondary bus of bridge {k}")
                 if not self.link[k]:
                     return self._unsupported(port, hdr, tlp, seq, credit, f"link of port {k} down")
+                if self.bridges[k].d3hot:
+                    return self._unsupported(port, hdr, tlp, seq, credit, f"bridge {k} in D3hot")
                 converted = bytes([(tlp[0] & 0xE0) | 0x04]) + tlp[1:]
                 return self._forward(port, hdr, converted, seq, credit, k, kind="type0")
         for k in range(1, NUM_PORTS):
@@ -417,6 +439,8 @@ class SwitchModel:
             if bridge.sec_bus < hdr.bus <= bridge.sub_bus:
                 if not self.link[k]:
                     return self._unsupported(port, hdr, tlp, seq, credit, f"link of port {k} down")
+                if self.bridges[k].d3hot:
+                    return self._unsupported(port, hdr, tlp, seq, credit, f"bridge {k} in D3hot")
                 return self._forward(port, hdr, tlp, seq, credit, k)
         return self._unsupported(port, hdr, tlp, seq, credit, f"Type 1 to bus {hdr.bus:#x} below no bridge")
 

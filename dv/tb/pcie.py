@@ -149,7 +149,7 @@ class CoreLink:
 # Root complex and endpoints
 # -----------------------------------------------------------------------------
 class Platform:
-    def __init__(self, env, endpoints=(1, 2, 3, 4)):
+    def __init__(self, env, endpoints=(1, 2, 3, 4), enumerate=False):
         self.env = env
         self.rc = RootComplex()
         self.rc.max_payload_size = 2
@@ -175,6 +175,8 @@ class Platform:
 
         # Root complex windows as enumeration would leave them. The host bridge
         # starts with empty windows and drops every other address silently.
+        if enumerate:
+            return
         for bridge in (self.rc.upstream_bridge, self.root_port):
             bridge.mem_base, _ = mem_window(1)
             _, bridge.mem_limit = mem_window(4)
@@ -251,6 +253,8 @@ CMD_IO       = 1 << 0
 CMD_MEMORY   = 1 << 1
 CMD_MASTER   = 1 << 2
 IO_CLOSED    = 0x0000_00F0                       # base 0xF000 above limit 0x0FFF
+DEV_CONTROL  = 0x58
+DEV_CTL_512  = 0x2850                            # MPS 512, MRRS 512, Relaxed Ordering and No Snoop on
 
 
 def window_dword(base: int, limit: int) -> int:
@@ -266,6 +270,7 @@ async def configure_bridge(cfg, pcie_id, primary, secondary, subordinate, mem, p
     await cfg.config_write(pcie_id, 0x24, window_dword(pref[0] & 0xFFFF_FFFF, pref[1] & 0xFFFF_FFFF))
     await cfg.config_write(pcie_id, 0x28, pref[0] >> 32)
     await cfg.config_write(pcie_id, 0x2C, pref[1] >> 32)
+    await cfg.config_write(pcie_id, DEV_CONTROL, DEV_CTL_512)
     await cfg.config_write(pcie_id, 0x04, command)
 
 
