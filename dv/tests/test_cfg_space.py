@@ -130,6 +130,22 @@ def sync_counters(env):
                            counts["ur_np"][port] + counts["ur_posted"][port] + counts["cpl_dropped"][port])
 
 
+def sync_status(env):
+    """Device Status bits that the model's error counts imply."""
+    counts = env.model.counters
+    for port, bridge in enumerate(env.model.bridges):
+        bits = 0
+        if counts["malformed"][port] or counts["overflow"][port]:
+            bits |= 1 << 18
+        if counts["ur_posted"][port]:
+            bits |= (1 << 19) | (1 << 17)
+        if counts["ur_np"][port]:
+            bits |= (1 << 19) | (1 << 16)
+        if counts["cpl_dropped"][port]:
+            bits |= 1 << 16
+        bridge.set_status(regs.REG_DEV_CTL, bits)
+
+
 async def finish(env):
     await settle(env)
     check_credits(env)
@@ -205,11 +221,13 @@ async def test_cfg_byte_enables(dut):
 # -----------------------------------------------------------------------------
 # Resets
 # -----------------------------------------------------------------------------
+# SERR# Enable in Command and the reporting enables stay off, so the errors
+# below raise status bits but send no message
 SETUP_VALUES = {
-    regs.REG_CMD_STATUS: regs.CMD_MEM_EN | regs.CMD_BUS_MASTER | regs.CMD_SERR,
+    regs.REG_CMD_STATUS: regs.CMD_MEM_EN | regs.CMD_BUS_MASTER | regs.CMD_PARITY,
     regs.REG_INT_BRCTL:  regs.BC_SERR | regs.BC_PARITY,
     regs.REG_PMCSR:      regs.D3HOT,
-    regs.REG_DEV_CTL:    0x5F2F,                 # MPS 256
+    regs.REG_DEV_CTL:    0x5F20,                 # MPS 256
     regs.REG_LINK_CTL:   regs.LINKCTL_CCC | regs.LINKCTL_ES,
     regs.REG_LINK_CTL2:  0x32,
     regs.REG_PREF_LIMIT: 0x1234_5678,
@@ -270,6 +288,7 @@ async def test_cfg_sticky_over_link_down(dut):
     config = ConfigPort(env)
     await program_everything(env, config)
     sync_counters(env)
+    sync_status(env)
     await config.read_all(what="programmed: ")
     config.check("programmed values")
 
@@ -312,6 +331,7 @@ async def test_cfg_max_payload(dut):
         address, requester = payload_target(port)
         for code in (0b000, 0b001, 0b010, 0b111, 0b011, 0b000, 0b010):
             control = (regs.DEVCTL_RO_EN | regs.DEVCTL_NO_SNOOP | (0b010 << 12)) | (code << 5)
+            sync_status(env)
             await config.run([(port, regs.REG_DEV_CTL, control, 0xF, f"bridge {port} MPS {code:03b}"),
                               (port, regs.REG_DEV_CTL, None, 0xF, f"bridge {port} MPS {code:03b} read")])
             size = 128 << min(code, regs.MPS_512)
