@@ -27,6 +27,7 @@ CMD_MEM_EN     = 1 << 1
 CMD_BUS_MASTER = 1 << 2
 CMD_PARITY     = 1 << 6
 CMD_SERR       = 1 << 8
+CMD_INT_DIS    = 1 << 10
 
 STATUS_CAP_LIST = 1 << 20                        # Status bit 4
 BC_PARITY       = 1 << 16                        # Bridge Control bit 0
@@ -36,6 +37,10 @@ BC_SEC_RESET    = 1 << 22                        # Bridge Control bit 6
 IO_CAP_32BIT   = 0x1
 PREF_CAP_64BIT = 0x1
 CLASS_BRIDGE   = 0x060400
+VENDOR_ID      = 0x0000                          # build parameter defaults
+UP_DEVICE_ID   = 0x0001
+DN_DEVICE_ID   = 0x0002
+INT_PIN_A      = 0x01
 
 # -----------------------------------------------------------------------------
 # Capabilities
@@ -99,19 +104,8 @@ ERROR_STATUS = {
     REG_DEV_CTL:    DEVSTA_ERRORS,
 }
 
-# Type 1 header bits whose attribute and value the specification leaves open
-# (identifiers, Cache Line Size, Interrupt Line and Pin, optional Bridge
-# Control bits). They are neither predicted nor checked for stability.
-OPEN = {
-    REG_ID:         0xFFFF_FFFF,
-    REG_CMD_STATUS: 0x0000_FC00 | (1 << 19),
-    REG_CLASS:      0x0000_00FF,
-    REG_HDR_TYPE:   0x0000_00FF,
-    REG_BAR0:       0xFFFF_FFFF,
-    REG_BAR1:       0xFFFF_FFFF,
-    REG_ROM:        0xFFFF_FFFF,
-    REG_INT_BRCTL:  0xFFBC_FFFF,
-}
+# Bits neither predicted nor checked. The register tables leave none open.
+OPEN = {}
 
 
 def _byte_mask(first_be):
@@ -128,9 +122,10 @@ def _byte_mask(first_be):
 class BridgeRegs:
     """Registers of bridge `index` (0 upstream, 1 to 4 downstream)."""
 
-    def __init__(self, index=0, hotplug=True):
+    def __init__(self, index=0, hotplug=True, intx=True):
         self.index = index
         self.hotplug = hotplug
+        self.intx = intx
         self.link_up = True
         self.regs = {}
         self.reset()
@@ -149,7 +144,8 @@ class BridgeRegs:
     def writable(self, register):
         """Bits a write stores (RW and RWS)."""
         table = {
-            REG_CMD_STATUS: CMD_IO_EN | CMD_MEM_EN | CMD_BUS_MASTER | CMD_PARITY | CMD_SERR,
+            REG_CMD_STATUS: CMD_IO_EN | CMD_MEM_EN | CMD_BUS_MASTER | CMD_PARITY | CMD_SERR | CMD_INT_DIS,
+            REG_HDR_TYPE:   0x0000_00FF,
             REG_BUS:        0x00FF_FFFF,
             REG_IO:         0x0000_F0F0,
             REG_MEM:        0xFFF0_FFF0,
@@ -157,7 +153,7 @@ class BridgeRegs:
             REG_PREF_BASE:  0xFFFF_FFFF,
             REG_PREF_LIMIT: 0xFFFF_FFFF,
             REG_IO_UPPER:   0xFFFF_FFFF,
-            REG_INT_BRCTL:  BC_PARITY | BC_SERR | BC_SEC_RESET,
+            REG_INT_BRCTL:  0xFF | BC_PARITY | BC_SERR | BC_SEC_RESET,
             REG_PMCSR:      PMCSR_STATE,
             REG_DEV_CTL:    DEVCTL_REPORT | DEVCTL_RO_EN | DEVCTL_MPS | DEVCTL_EXT_TAG | DEVCTL_NO_SNOOP | DEVCTL_MRRS,
             REG_LINK_CTL:   LINKCTL_CCC | LINKCTL_ES | (LINKCTL_DISABLE if self.downstream else 0),
@@ -177,13 +173,16 @@ class BridgeRegs:
         link_cap = self.max_speed | (LINK_WIDTH << 4) | (self.index << 24)
         if self.downstream:
             link_cap |= 1 << 20
+        device_id = DN_DEVICE_ID if self.downstream else UP_DEVICE_ID
         return {
+            REG_ID:          (device_id << 16) | VENDOR_ID,
             REG_CMD_STATUS:  STATUS_CAP_LIST,
             REG_CLASS:       CLASS_BRIDGE << 8,
             REG_HDR_TYPE:    0x01 << 16,
             REG_IO:          (IO_CAP_32BIT << 8) | IO_CAP_32BIT,
             REG_PREF:        (PREF_CAP_64BIT << 16) | PREF_CAP_64BIT,
             REG_CAP_PTR:     PM_CAP,
+            REG_INT_BRCTL:   (INT_PIN_A << 8) if self.intx else 0,
             REG_PM_HEADER:   0x0003_0000 | (EXP_CAP << 8) | 0x01,
             REG_PMCSR:       PMCSR_NO_SOFT,
             REG_EXP_HEADER:  (slot << 24) | (port_type << 20) | (2 << 16) | 0x10,
@@ -219,7 +218,7 @@ class BridgeRegs:
             return 0, 0
         mask = (0xF << 16) | (0x3F << 20) | (1 << 29)
         if not self.link_up:
-            return 0, (0x3F << 20) | (1 << 29)
+            return 0, mask
         value = (self.max_speed << 16) | (LINK_WIDTH << 20)
         if self.downstream:
             value |= 1 << 29
@@ -240,8 +239,6 @@ class BridgeRegs:
             mask &= 0xFFFF_0000
         dynamic_value, dynamic_mask = self._dynamic(register)
         value = (self.regs.get(register, 0) & ~dynamic_mask) | dynamic_value
-        if register == REG_LINK_CTL and not self.link_up:
-            mask &= ~(0xF << 16)
         return value & mask, mask
 
     def write(self, register, value, first_be):
