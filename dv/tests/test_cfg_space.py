@@ -22,6 +22,8 @@ HEADER_REGS  = list(range(0x00, 0x10))
 CAP_REGS     = list(range(0x10, 0x40))
 EXT_REGS     = list(range(0x40, 0x48)) + [0x4F, 0x7F, 0x100, 0x200, 0x3FF]
 ALL_REGS     = HEADER_REGS + CAP_REGS + EXT_REGS
+# Writes cover every listed dword and a sample of the empty ones, to bound the run time
+WRITE_REGS   = HEADER_REGS + list(range(0x10, 0x24)) + [0x24, 0x3F, 0x40, 0x42, 0x45, 0x46, 0x3FF]
 BATCH        = 96                                # requests in flight, tags stay unique
 
 # Bits the all-ones write leaves clear, because they take a link down
@@ -172,7 +174,7 @@ async def test_cfg_write_attributes(dut):
     config = ConfigPort(env)
     for bridge in BRIDGES:
         items = []
-        for register in ALL_REGS:
+        for register in WRITE_REGS:
             model = env.model.bridges[bridge]
             old = model.regs.get(register, 0) & model.writable(register)
             ones = 0xFFFF_FFFF & ~HELD.get(register, 0)

@@ -144,8 +144,13 @@ async def check_bars(env, platform, endpoints):
 async def test_rc_enum_bridge_registers(dut):
     """Bus numbers and windows read back as enumeration set them."""
     env, platform = await enumerated(dut)
-    rc = platform.rc
     bridges, _ = tree(platform)
+    await check_bridge_registers(env, platform, bridges)
+    env.finish()
+
+
+async def check_bridge_registers(env, platform, bridges):
+    rc = platform.rc
     problems = []
     for port, dev in bridges.items():
         child = dev.subordinate
@@ -176,7 +181,6 @@ async def test_rc_enum_bridge_registers(dut):
             problems.append(f"bridge {port}: Bridge Control SERR# Enable not set by enumeration ({control:#010x})")
     await env.drain(limit=20_000)
     assert not problems, "bridge registers:\n  " + "\n  ".join(problems)
-    env.finish()
 
 
 # -----------------------------------------------------------------------------
@@ -186,8 +190,12 @@ async def test_rc_enum_bridge_registers(dut):
 async def test_rc_enum_capabilities(dut):
     """Enumeration walks PM at 0x40 and PCI Express at 0x50 and reads the port types and MPS."""
     env, platform = await enumerated(dut)
-    rc = platform.rc
     bridges, endpoints = tree(platform)
+    await check_capabilities(env, bridges, endpoints)
+    env.finish()
+
+
+async def check_capabilities(env, bridges, endpoints):
     problems = []
     for port, dev in bridges.items():
         name = f"bridge {port}"
@@ -236,4 +244,3 @@ async def test_rc_enum_capabilities(dut):
 
     await env.drain(limit=20_000)
     assert not problems, "capabilities:\n  " + "\n  ".join(problems)
-    env.finish()
