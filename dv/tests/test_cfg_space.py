@@ -11,6 +11,7 @@ from model import bridge_regs as regs
 from model import tlp_build as build
 from model.harness import bring_up, check_credits, expect_outcome, inject, settle
 from tb.bench import raw_bench
+from tb.pcie import DEV_CTL_512
 
 # -----------------------------------------------------------------------------
 # Settings
@@ -148,6 +149,16 @@ def sync_status(env):
         bridge.set_status(regs.REG_DEV_CTL, bits)
 
 
+async def bring_up_512(dut):
+    """The test topology with every bridge's Max_Payload_Size at 512 bytes."""
+    env = await bring_up(dut)
+    config = ConfigPort(env)
+    await config.run([(bridge, regs.REG_DEV_CTL, DEV_CTL_512, 0xF, f"bridge {bridge} MPS 512") for bridge in BRIDGES])
+    config.check("Max_Payload_Size setup")
+    await settle(env)
+    return env
+
+
 async def finish(env):
     await settle(env)
     check_credits(env)
@@ -170,7 +181,7 @@ async def test_cfg_reset_values(dut):
 @cocotb.test()
 async def test_cfg_write_attributes(dut):
     """All ones, all zeros and the old value written to every register, each read back."""
-    env = await bring_up(dut)
+    env = await bring_up_512(dut)
     config = ConfigPort(env)
     for bridge in BRIDGES:
         items = []
@@ -199,7 +210,7 @@ async def test_cfg_write_attributes(dut):
 @cocotb.test()
 async def test_cfg_byte_enables(dut):
     """Writes with one byte lane, no lane and two lanes change only those lanes."""
-    env = await bring_up(dut)
+    env = await bring_up_512(dut)
     config = ConfigPort(env)
     for bridge in BRIDGES:
         items = []
@@ -286,7 +297,7 @@ async def test_cfg_first_cycle_after_reset(dut):
 @cocotb.test()
 async def test_cfg_sticky_over_link_down(dut):
     """Upstream link-down resets every field but Link Control 2 and the counters; block reset clears all."""
-    env = await bring_up(dut)
+    env = await bring_up_512(dut)
     config = ConfigPort(env)
     await program_everything(env, config)
     sync_counters(env)
@@ -327,7 +338,7 @@ def payload_target(port):
 @cocotb.test()
 async def test_cfg_max_payload(dut):
     """After each Max_Payload_Size change a TLP at the size is forwarded and one above it is malformed."""
-    env = await bring_up(dut)
+    env = await bring_up_512(dut)
     config = ConfigPort(env)
     for port in BRIDGES:
         address, requester = payload_target(port)
@@ -372,7 +383,7 @@ def pmcsr_write(bridge, state, tag):
 @cocotb.test()
 async def test_cfg_write_barrier(dut):
     """Payload size and power state writes apply to the very next TLP on port 0 and not to earlier ones."""
-    env = await bring_up(dut)
+    env = await bring_up_512(dut)
     window = build.DOWNSTREAM[3]["mem"][0]
     sequence = [
         ("forward", build.mem_write(window, bytes(256), tag=0x01)),
@@ -403,7 +414,7 @@ async def test_cfg_write_barrier(dut):
 @cocotb.test()
 async def test_cfg_d3hot_forwarding(dut):
     """Address routes through a bridge in D3hot are unsupported; configuration and completions pass."""
-    env = await bring_up(dut)
+    env = await bring_up_512(dut)
     config = ConfigPort(env)
     tags = itertools.count(0x40)
 
@@ -464,7 +475,7 @@ async def test_cfg_d3hot_forwarding(dut):
 @cocotb.test()
 async def test_cfg_power_state_values(dut):
     """PowerState takes D0 and D3hot only; D1 and D2 leave it unchanged."""
-    env = await bring_up(dut)
+    env = await bring_up_512(dut)
     config = ConfigPort(env)
     for bridge in BRIDGES:
         items = []
@@ -479,7 +490,7 @@ async def test_cfg_power_state_values(dut):
 @cocotb.test()
 async def test_cfg_type1_bus_range(dut):
     """Type 1 requests above a subordinate bus, or below the internal bus, get UR."""
-    env = await bring_up(dut)
+    env = await bring_up_512(dut)
     tags = itertools.count(0x20)
     cases = [
         (build.SUB_BUS + 1, "ur", 0), (0xFF, "ur", 0), (build.UP_BUS, "ur", 0), (0, "ur", 0),
@@ -512,7 +523,7 @@ def mem_dword(base, limit):
 @cocotb.test()
 async def test_cfg_limit_rewrite_queued(dut):
     """Queued writes and reads keep their route, later TLPs follow each new window, none is split."""
-    env = await bring_up(dut)
+    env = await bring_up_512(dut)
     base, limit = build.DOWNSTREAM[4]["mem"]
     top = limit - 0xF_FFFF                           # last megabyte of bridge 4's window
     moved = (0x8500_0000, 0x85FF_FFFF)
