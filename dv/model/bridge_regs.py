@@ -107,6 +107,12 @@ ERROR_STATUS = {
 # Bits neither predicted nor checked. The register tables leave none open.
 OPEN = {}
 
+# Identifiers come from build parameters, so only a strict read predicts their
+# defaults
+PARAMETER_BITS = {
+    REG_ID: 0xFFFF_FFFF,
+}
+
 
 def _byte_mask(first_be):
     mask = 0
@@ -234,7 +240,7 @@ class BridgeRegs:
             return 0, 0
         mask = 0xFFFF_FFFF & ~self.open_bits(register)
         if not strict:
-            mask &= ~self.rw1c(register)
+            mask &= ~self.rw1c(register) & ~PARAMETER_BITS.get(register, 0)
         if register in COUNTER_REGS and not strict:
             mask &= 0xFFFF_0000
         dynamic_value, dynamic_mask = self._dynamic(register)
