@@ -80,6 +80,26 @@ Module                   Contents
                          enables, Type 1 conversion, completion routing, configuration
                          read-back, switch completion order, the write barrier, a memory
                          limit rewritten while writes are queued
+``test_rc_enum``         cocotbext-pcie's root complex enumerates the switch and the four
+                         endpoints from reset: five bridges and four endpoints found,
+                         buses numbered depth first, both BARs of every endpoint
+                         assigned, then written and read at 1 to 512 bytes and odd
+                         offsets. Bus numbers and windows of every bridge read back as
+                         enumeration wrote them. The capability list (PM at 0x40, PCI
+                         Express at 0x50, the VSEC at 0x100), Device/Port Type, MPS
+                         supported, the MPS and extended tags enumeration programs, and
+                         the Link Capabilities and Status as cocotbext-pcie reads them
+``test_cfg_space``       Every dword of the five bridges at reset (0x00 to 0x11C and
+                         samples up to 0xFFC), all ones, all zeros and the old value
+                         written and read back, single, double and empty byte enables,
+                         PowerState values, a configuration write in the first link-up
+                         cycle after a block reset and after the upstream link-down
+                         reset (sticky Link Control 2 and counters kept over the latter
+                         only), Max_Payload_Size changes on every port with TLPs at and
+                         above the size, the write barrier for payload size and power
+                         state, D3hot on each bridge for every route, Type 1 requests
+                         above a subordinate bus, and a memory window shrunk, moved and
+                         restored with writes and reads queued for it
 ``test_targets``         First target, first target after a burst of one-dword writes,
                          idle latency in both directions, InitFC values of every port
 ``test_reset``           Block reset in mid-traffic, repeated resets at random points,
@@ -103,26 +123,6 @@ Module                   Contents
                          95% of each link. Writes cut by link-down after 2 to 4 cells and
                          payloads shorter than their Length, on every downstream port.
                          Idle latency of the peer, read and completion paths
-``test_rc_enum``         cocotbext-pcie's root complex enumerates the switch and the four
-                         endpoints from reset: five bridges and four endpoints found,
-                         buses numbered depth first, both BARs of every endpoint
-                         assigned, then written and read at 1 to 512 bytes and odd
-                         offsets. Bus numbers and windows of every bridge read back as
-                         enumeration wrote them. The capability list (PM at 0x40, PCI
-                         Express at 0x50, the VSEC at 0x100), Device/Port Type, MPS
-                         supported, the MPS and extended tags enumeration programs, and
-                         the Link Capabilities and Status as cocotbext-pcie reads them
-``test_cfg_space``       Every dword of the five bridges at reset (0x00 to 0x11C and
-                         samples up to 0xFFC), all ones, all zeros and the old value
-                         written and read back, single, double and empty byte enables,
-                         PowerState values, a configuration write in the first link-up
-                         cycle after a block reset and after the upstream link-down
-                         reset (sticky Link Control 2 and counters kept over the latter
-                         only), Max_Payload_Size changes on every port with TLPs at and
-                         above the size, the write barrier for payload size and power
-                         state, D3hot on each bridge for every route, Type 1 requests
-                         above a subordinate bus, and a memory window shrunk, moved and
-                         restored with writes and reads queued for it
 ======================== ===============================================================
 
 4. Targets

@@ -119,18 +119,18 @@ class SwitchModel:
         self.limits[port] = [None] * 3
 
     def link_up(self, port):
-        self.link[port] = True
         self.bridges[port].link_up = True
+        self.link[port] = True
+
+    def set_credit_limit(self, port, cls, hdr, data):
+        """Advertised limit of a class, used to predict receiver overflow."""
+        self.limits[port][cls] = (hdr % HDR_MOD, data % DATA_MOD)
 
     def bridges_core_reset(self):
         """Configuration state after the upstream link-down reset: sticky fields stay."""
         for bridge in self.bridges:
             bridge.core_reset()
         self.captured_bus = 0
-
-    def set_credit_limit(self, port, cls, hdr, data):
-        """Advertised limit of a class, used to predict receiver overflow."""
-        self.limits[port][cls] = (hdr % HDR_MOD, data % DATA_MOD)
 
     def _info(self, text):
         if self.log is not None:
