@@ -42,6 +42,8 @@ MODULE_COST = {
     "test_dma_writes": 60,
     "test_restructure": 180,
     "test_ordering_cases": 60,
+    "test_cfg_space": 200,
+    "test_rc_enum": 60,
 }
 
 # Small output files and -O1 keep the C++ build parallel and short, because the
