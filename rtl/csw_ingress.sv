@@ -584,8 +584,10 @@ module csw_ingress
     end else begin
       case (head_route.outcome)
         RT_FWD: begin
-          is_fwd           = 1'b1;
-          evt_nxt.poisoned = head.ep;
+          is_fwd               = 1'b1;
+          evt_nxt.sys_err_rx   = head.sys_err;
+          evt_nxt.poisoned     = head.ep && !head.sys_err && (head.cls != CLS_CPL);
+          evt_nxt.poisoned_cpl = head.ep && !head.sys_err && (head.cls == CLS_CPL);
         end
         RT_LOCAL: begin
           is_local = 1'b1;
@@ -601,7 +603,8 @@ module csw_ingress
           end
         end
         default: begin
-          is_drop = 1'b1;
+          is_drop            = 1'b1;
+          evt_nxt.sys_err_rx = head.sys_err;
         end
       endcase
     end

@@ -333,33 +333,69 @@ module csw_ingress_decode
   // ===========================================================================
   // space_ok: the claiming bridge may forward (link up and, for memory and
   // I/O requests, its space enable). own_ok: the ingress bridge lets the
-  // request through. up_ok: a request may leave through port 0.
+  // request through. up_ok: a request may leave through port 0. A bridge in
+  // D3hot passes no request routed by address and no Type 1 request.
   logic                 addr_req;
+  logic                 addr_kind;
   logic [BRIDGES-1:0]   space_ok;
   logic                 own_ok;
   logic                 up_ok;
 
-  assign addr_req = (kind == RK_MEM) || (kind == RK_IO);
+  assign addr_req  = (kind == RK_MEM) || (kind == RK_IO);
+  assign addr_kind = addr_req || (kind == RK_MSG_ADR);
 
   always_comb begin
     for (int b = 0; b < BRIDGES; b++) begin
       case (kind)
-        RK_MEM:  space_ok[b] = i_port_up[b] && i_bridge_cfg[b].mem_en;
-        RK_IO:   space_ok[b] = i_port_up[b] && i_bridge_cfg[b].io_en;
-        default: space_ok[b] = i_port_up[b];
+        RK_MEM:             space_ok[b] = i_port_up[b] && i_bridge_cfg[b].mem_en && !i_bridge_cfg[b].d3hot;
+        RK_IO:              space_ok[b] = i_port_up[b] && i_bridge_cfg[b].io_en && !i_bridge_cfg[b].d3hot;
+        RK_MSG_ADR, RK_CFG: space_ok[b] = i_port_up[b] && !i_bridge_cfg[b].d3hot;
+        default:            space_ok[b] = i_port_up[b];
       endcase
     end
     if (PORT_ID == 0) begin
       case (kind)
-        RK_MEM:  own_ok = i_bridge_cfg[0].mem_en;
-        RK_IO:   own_ok = i_bridge_cfg[0].io_en;
-        default: own_ok = 1'b1;
+        RK_MEM:     own_ok = i_bridge_cfg[0].mem_en && !i_bridge_cfg[0].d3hot;
+        RK_IO:      own_ok = i_bridge_cfg[0].io_en && !i_bridge_cfg[0].d3hot;
+        RK_MSG_ADR: own_ok = !i_bridge_cfg[0].d3hot;
+        default:    own_ok = 1'b1;
       endcase
       up_ok = 1'b0;
     end else begin
-      own_ok = !addr_req || i_bridge_cfg[PORT_ID].bus_master;
-      up_ok  = i_port_up[0] && (!addr_req || i_bridge_cfg[0].bus_master);
+      own_ok = (!addr_req || i_bridge_cfg[PORT_ID].bus_master)
+               && !(addr_kind && i_bridge_cfg[PORT_ID].d3hot);
+      up_ok  = i_port_up[0] && (!addr_req || i_bridge_cfg[0].bus_master)
+               && !(addr_kind && i_bridge_cfg[0].d3hot);
     end
+  end
+
+  // ===========================================================================
+  // ERR_ messages from below
+  // ===========================================================================
+  // ERR_COR, ERR_NONFATAL and ERR_FATAL received on ports 1 to 4 go upstream
+  // only under the SERR# Enables of this bridge and the upstream bridge, and
+  // are otherwise discarded without an error.
+  logic err_msg;
+  logic err_ok;
+  logic sys_err;
+
+  if (PORT_ID != 0) begin : g_err_msg
+    logic err_cor;
+    logic err_sys;
+    logic err_bc_en;
+    logic err_cmd_en;
+
+    assign err_cor    = (msg_code == MSG_ERR_COR);
+    assign err_sys    = (msg_code == MSG_ERR_NONFATAL) || (msg_code == MSG_ERR_FATAL);
+    assign err_msg    = (fmt == FMT_4DW) && (tlp_type == {TYPE_MSG_HI, MSG_RT_RC}) && (err_cor || err_sys);
+    assign sys_err    = err_msg && err_sys;
+    assign err_bc_en  = i_bridge_cfg[PORT_ID].bc_serr_en && i_bridge_cfg[0].bc_serr_en;
+    assign err_cmd_en = i_bridge_cfg[PORT_ID].serr_en && i_bridge_cfg[0].serr_en;
+    assign err_ok     = err_bc_en && (err_cor || err_cmd_en);
+  end else begin : g_no_err_msg
+    assign err_msg = 1'b0;
+    assign err_ok  = 1'b0;
+    assign sys_err = 1'b0;
   end
 
   // ===========================================================================
@@ -419,6 +455,7 @@ module csw_ingress_decode
     o_info.credits = LEN_DCRED_W'(need);
     o_info.dwords  = TLP_DW_W'(o_implied_dw);
     o_info.ep      = hdr_byte(i_hdr, 2)[6];
+    o_info.sys_err = sys_err;
     o_info.req_id  = {hdr_byte(i_hdr, 4), hdr_byte(i_hdr, 5)};
     o_info.tag     = hdr_byte(i_hdr, 6);
     o_info.tag9    = hdr_byte(i_hdr, 1)[7];
@@ -439,6 +476,8 @@ module csw_ingress_decode
   logic [BRIDGES-1:0]     d2_space_ok_r;
   logic                   d2_own_ok_r;
   logic                   d2_up_ok_r;
+  logic                   d2_err_msg_r;
+  logic                   d2_err_ok_r;
   logic                   d2_cfg_local_r;
   logic                   d2_cfg_ur_r;
   logic [PORT_W-1:0]      d2_cfg_port_r;
@@ -460,6 +499,8 @@ module csw_ingress_decode
       d2_space_ok_r  <= space_ok;
       d2_own_ok_r    <= own_ok;
       d2_up_ok_r     <= up_ok;
+      d2_err_msg_r   <= err_msg;
+      d2_err_ok_r    <= err_ok;
       d2_cfg_local_r <= cfg_local;
       d2_cfg_ur_r    <= cfg_ur;
       d2_cfg_port_r  <= cfg_port;
@@ -526,7 +567,8 @@ module csw_ingress_decode
         end
       end
       RK_TO_RC: begin
-        target_ok = (PORT_ID != 0) && d2_up_ok_r;
+        target_ok = (PORT_ID != 0) && d2_up_ok_r && (!d2_err_msg_r || d2_err_ok_r);
+        silent    = d2_err_msg_r && !(d2_up_ok_r && d2_err_ok_r);
       end
       RK_SILENT: begin
         silent = 1'b1;

@@ -80,6 +80,7 @@ package csw_ingress_pkg;
     logic [LEN_DCRED_W-1:0] credits;               // data credits consumed and returned
     logic [TLP_DW_W-1:0]    dwords;                // stored dwords when well formed
     logic                   ep;
+    logic                   sys_err;               // ERR_NONFATAL or ERR_FATAL, ports 1 to 4
     logic [15:0]            req_id;
     logic [7:0]             tag;
     logic                   tag9;

@@ -575,3 +575,226 @@ async def test_link_down_while_stalled(dut):
     for item, data in zip(env.enq, sent):
         assert env.chain(item["desc"]["cell0"], item["desc"]["dwords"]) == data, "stored bytes differ"
     assert not env.ret and not env.evt, (env.ret, env.evt)
+
+
+# -----------------------------------------------------------------------------
+# Error messages, poisoned TLPs and D3hot
+# -----------------------------------------------------------------------------
+ERR_COR, ERR_NONFATAL, ERR_FATAL = 0x30, 0x31, 0x33
+VENDOR_TYPE0 = 0x7E
+RT_RC, RT_ADDR, RT_ID = 0b000, 0b001, 0b010
+
+
+def msg(route: int, code: int, requester: int, target: int = 0) -> bytes:
+    """Message without data; target is the address or the ID in the upper bits."""
+    dw0 = (0b001 << 29) | ((0b10000 | route) << 24)
+    dw1 = (requester << 16) | code
+    return b"".join(dw.to_bytes(4, "big") for dw in (dw0, dw1, target >> 32, target & 0xFFFF_FFFF))
+
+
+def completion(bus: int, tag: int, ep: bool = False) -> bytes:
+    req = mrd(0x1000, 1, tag=tag)
+    req.requester_id = PcieId(bus, 0, 0)
+    cpl = Tlp.create_completion_data_for_tlp(req, PcieId.from_int(0x2000))
+    cpl.set_data(b"\x01\x02\x03\x04")
+    cpl.ep = ep
+    return wire(cpl)
+
+
+def err_forwarded(code: int, serr: list, bc_serr: list) -> bool:
+    """The rule of the interface specification for an ERR_ message from below."""
+    bridge_control = bc_serr[0] and bc_serr[1]
+    command = serr[0] and serr[1]
+    return bool(bridge_control and (code == ERR_COR or command))
+
+
+async def outcome_of(env, data: bytes) -> tuple:
+    """Send one TLP on an idle port and return (enqueues, events, discards)."""
+    await env.idle(4)
+    marks = (len(env.enq), len(env.evt), len(env.disc))
+    env.send(data)
+    await env.idle(40)
+    return env.enq[marks[0]:], env.evt[marks[1]:], env.disc[marks[2]:]
+
+
+@cocotb.test()
+async def test_err_message_gate(dut):
+    """ERR_ messages from below go upstream only under both bridges' SERR# Enables."""
+    env = IngressEnv(dut)
+    await env.start()
+    requester = 0x2100
+    failures = []
+    if env.port == 0:
+        for on in (0, 1):
+            for k in range(PORTS):
+                env.cfgs[k].update(serr_en=on, bc_serr_en=on)
+            env.drive_cfg()
+            for code in (ERR_COR, ERR_NONFATAL, ERR_FATAL):
+                enq, evt, disc = await outcome_of(env, msg(RT_RC, code, requester))
+                if enq or evt != ["ur_posted"] or len(disc) != 1:
+                    failures.append(f"port 0 code {code:#x} enables {on}: {enq} {evt} {disc}")
+        assert not failures, "\n".join(failures)
+        env.check()
+        return
+
+    for combo in range(16):
+        serr = [combo >> 0 & 1, combo >> 1 & 1]
+        bc_serr = [combo >> 2 & 1, combo >> 3 & 1]
+        for index, bridge in enumerate((env.port, 0)):
+            env.cfgs[bridge].update(serr_en=serr[index], bc_serr_en=bc_serr[index])
+        env.drive_cfg()
+        for code in (ERR_COR, ERR_NONFATAL, ERR_FATAL):
+            enq, evt, disc = await outcome_of(env, msg(RT_RC, code, requester))
+            forward = err_forwarded(code, serr, bc_serr)
+            want_evt = [] if code == ERR_COR else ["sys_err_rx"]
+            what = f"code {code:#x} serr {serr} bridge control {bc_serr}"
+            if evt != want_evt:
+                failures.append(f"{what}: events {evt}, expected {want_evt}")
+            if forward:
+                if len(enq) != 1 or enq[0]["port"] != 0 or enq[0]["cls"] != P or disc:
+                    failures.append(f"{what}: not forwarded upstream ({enq}, {disc})")
+                elif env.chain(enq[0]["desc"]["cell0"], 4) != msg(RT_RC, code, requester):
+                    failures.append(f"{what}: forwarded bytes differ")
+            elif enq or len(disc) != 1:
+                failures.append(f"{what}: not discarded ({enq}, {disc})")
+
+    # Other messages to the root complex pass with every enable off
+    for k in range(PORTS):
+        env.cfgs[k].update(serr_en=0, bc_serr_en=0)
+    env.drive_cfg()
+    enq, evt, disc = await outcome_of(env, msg(RT_RC, VENDOR_TYPE0, requester))
+    if len(enq) != 1 or enq[0]["port"] != 0 or evt or disc:
+        failures.append(f"vendor message to the root complex: {enq} {evt} {disc}")
+
+    # With the enables on and port 0 down the message is discarded quietly
+    for k in range(PORTS):
+        env.cfgs[k].update(serr_en=1, bc_serr_en=1)
+    env.drive_cfg()
+    dut.i_port_up.value = ((1 << PORTS) - 1) & ~1
+    for code in (ERR_COR, ERR_FATAL):
+        enq, evt, disc = await outcome_of(env, msg(RT_RC, code, requester))
+        want_evt = [] if code == ERR_COR else ["sys_err_rx"]
+        if enq or evt != want_evt or len(disc) != 1:
+            failures.append(f"code {code:#x} with port 0 down: {enq} {evt} {disc}")
+    dut.i_port_up.value = (1 << PORTS) - 1
+    await env.idle(4)
+
+    assert not failures, "\n".join(failures)
+    discarded = 2 + sum(not err_forwarded(code, [c & 1, c >> 1 & 1], [c >> 2 & 1, c >> 3 & 1])
+                        for c in range(16) for code in (ERR_COR, ERR_NONFATAL, ERR_FATAL))
+    assert all(item == (P, 0) for item in env.ret) and len(env.ret) == discarded, env.ret
+    env.check()
+
+
+@cocotb.test()
+async def test_poisoned_events(dut):
+    """Poisoned requests and poisoned completions raise their own events."""
+    env = IngressEnv(dut)
+    await env.start()
+    target = 3 if env.port != 3 else 1
+    if env.port == 0:
+        cpl_bus, cpl_port = 0x20 * target + 1, target
+    else:
+        cpl_bus, cpl_port = 0x05, 0
+    write_addr = mem_addr(target) + 0x40
+    cases = [
+        (wire(mwr(write_addr, 8, tag=1, ep=True)), target, ["poisoned"]),
+        (wire(mwr(write_addr, 8, tag=2)), target, []),
+        (completion(cpl_bus, 3, ep=True), cpl_port, ["poisoned_cpl"]),
+        (completion(cpl_bus, 4), cpl_port, []),
+        (wire(mwr(write_addr, 1, tag=5, td=True, ep=True)), target, ["poisoned"]),
+    ]
+    for data, egress, want in cases:
+        enq, evt, disc = await outcome_of(env, data)
+        assert len(enq) == 1 and enq[0]["port"] == egress and not disc, (enq, disc)
+        assert env.chain(enq[0]["desc"]["cell0"], len(data) // 4) == data, "forwarded bytes differ"
+        assert evt == want, (evt, want)
+    env.check()
+
+
+@cocotb.test()
+async def test_d3hot_forwarding(dut):
+    """Requests routed by address and Type 1 requests through a bridge in D3hot are unsupported."""
+    env = IngressEnv(dut)
+    await env.start()
+    failures = []
+
+    async def expect(data, outcome, egress=None, what=""):
+        cfg_mark = len(env.cfg)
+        enq, evt, disc = await outcome_of(env, data)
+        if outcome == "forward":
+            good = len(enq) == 1 and enq[0]["port"] == egress and enq[0]["cls"] != CPL and not evt
+        elif outcome == "forward_cpl":
+            good = len(enq) == 1 and enq[0]["port"] == egress and not evt
+        elif outcome == "local":
+            good = not enq and not evt and len(env.cfg) == cfg_mark + 1
+        elif outcome == "ur_np":
+            good = len(enq) == 1 and enq[0]["port"] == env.port and enq[0]["cls"] == CPL \
+                and evt == ["ur_np"]
+        else:
+            good = not enq and evt == ["ur_posted"] and len(disc) == 1
+        if not good:
+            failures.append(f"{what}: expected {outcome}, got {enq} {evt} {disc}")
+
+    def d3hot(bridges):
+        for k in range(PORTS):
+            env.cfgs[k]["d3hot"] = int(k in bridges)
+        env.drive_cfg()
+
+    if env.port == 0:
+        k, other = 2, 4
+        d3hot([0])
+        await expect(wire(mwr(mem_addr(k), 4, tag=1)), "ur_posted", what="write, upstream bridge in D3hot")
+        await expect(wire(mrd(mem_addr(k), 4, tag=2)), "ur_np", what="read, upstream bridge in D3hot")
+        await expect(msg(RT_ADDR, VENDOR_TYPE0, 0, mem_addr(k)), "ur_posted",
+                     what="message by address, upstream bridge in D3hot")
+        await expect(completion(0x20 * k, 3), "forward_cpl", k, "completion, upstream bridge in D3hot")
+        await expect(wire(cfg(TlpType.CFG_READ_0, UP_BUS, 0, 0)), "local", what="Type 0 to the upstream bridge")
+        await expect(wire(cfg(TlpType.CFG_READ_1, INT_BUS, k - 1, 0)), "local",
+                     what="Type 1 to a downstream bridge, upstream bridge in D3hot")
+        await expect(wire(cfg(TlpType.CFG_READ_1, 0x20 * k, 0, 0)), "forward", k,
+                     what="Type 1 below, only the upstream bridge in D3hot")
+
+        d3hot([k])
+        await expect(wire(mwr(mem_addr(k), 4, tag=4)), "ur_posted", what="write to a bridge in D3hot")
+        await expect(wire(mrd(((0x100000 + 0x10 * k) << 20) + 0x80, 2, tag=5)), "ur_np",
+                     what="64-bit read to a bridge in D3hot")
+        await expect(msg(RT_ADDR, VENDOR_TYPE0, 0, mem_addr(k)), "ur_posted",
+                     what="message by address to a bridge in D3hot")
+        await expect(wire(cfg(TlpType.CFG_READ_1, 0x20 * k, 0, 0)), "ur_np",
+                     what="Type 1 converted through a bridge in D3hot")
+        await expect(wire(cfg(TlpType.CFG_WRITE_1, 0x20 * k + 3, 0, 1, b"\x01\x00\x00\x00")), "ur_np",
+                     what="Type 1 unchanged through a bridge in D3hot")
+        await expect(wire(cfg(TlpType.CFG_READ_1, INT_BUS, k - 1, 0)), "local",
+                     what="Type 1 to the bridge in D3hot itself")
+        await expect(completion(0x20 * k, 6), "forward_cpl", k, "completion to a bridge in D3hot")
+        await expect(msg(RT_ID, VENDOR_TYPE0, 0, (0x20 * k) << 56), "forward", k,
+                     what="message by ID to a bridge in D3hot")
+        await expect(wire(mwr(mem_addr(other), 4, tag=7)), "forward", other, what="write to a bridge in D0")
+        await expect(wire(cfg(TlpType.CFG_READ_1, 0x20 * other, 0, 0)), "forward", other,
+                     what="Type 1 through a bridge in D0")
+    else:
+        peer = 3 if env.port != 3 else 1
+        host = 0x1000_0000
+        d3hot([env.port])
+        await expect(wire(mwr(host, 4, tag=1)), "ur_posted", what="write upstream, own bridge in D3hot")
+        await expect(wire(mrd(host, 4, tag=2)), "ur_np", what="read upstream, own bridge in D3hot")
+        await expect(wire(mwr(mem_addr(peer), 4, tag=3)), "ur_posted", what="peer write, own bridge in D3hot")
+        await expect(msg(RT_ADDR, VENDOR_TYPE0, 0x2100, mem_addr(peer)), "ur_posted",
+                     what="message by address, own bridge in D3hot")
+        await expect(completion(0x05, 4), "forward_cpl", 0, "completion, own bridge in D3hot")
+        await expect(msg(RT_RC, VENDOR_TYPE0, 0x2100), "forward", 0, "message to the root complex")
+
+        d3hot([0])
+        await expect(wire(mwr(host, 4, tag=5)), "ur_posted", what="write upstream, upstream bridge in D3hot")
+        await expect(wire(mrd(host, 4, tag=6)), "ur_np", what="read upstream, upstream bridge in D3hot")
+        await expect(wire(mwr(mem_addr(peer), 4, tag=7)), "forward", peer,
+                     what="peer write, only the upstream bridge in D3hot")
+
+        d3hot([peer])
+        await expect(wire(mwr(mem_addr(peer), 4, tag=8)), "ur_posted", what="peer write to a bridge in D3hot")
+        await expect(wire(mrd(mem_addr(peer), 4, tag=9)), "ur_np", what="peer read to a bridge in D3hot")
+        await expect(wire(mwr(host, 4, tag=10)), "forward", 0, what="write upstream, a peer in D3hot")
+    d3hot([])
+    assert not failures, "\n".join(failures)
+    env.check()
