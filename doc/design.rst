@@ -797,6 +797,54 @@ return (non-posted, data credits of the request).
 one data dword for a configuration read) and enqueues them. It drives each
 port's ``link_enable``, low in reset and high from the first cycle after it.
 
+8.1 Error Reporting
+-------------------
+
+``csw_err_report`` turns the event pulses of the five ingress ports
+(``ing_evt_t``) and of the flush into register set pulses for ``csw_cfg``,
+message requests for the local writer and the sticky counters. It holds 15
+pending flags, a message offer and 18 counters, and nothing else.
+
+The set pulses (``o_err_set``) are combinational from the events and the
+bridge's enables, in the cycle of the event, and ``csw_cfg`` ORs them into its
+RW1C bits at the next edge. The message requests come from the same terms. A
+request sets the pending flag of its bridge and severity, and the flag clears
+when the writer takes the message. A request in the cycle of that hand-over
+keeps the flag set, so no error is lost to the clear.
+
+The offer (``o_msg_valid``, ``o_msg``) is registered and is loaded only while
+nothing is offered, so it holds until ``i_msg_ready``. The choice takes the
+lowest pending bridge above the one served last, or else the lowest pending
+bridge, and within it the most severe flag. The offer keeps the bridge index
+(which doubles as the round-robin pointer), the severity and the bus number.
+The downstream bridges share the internal bus, so their IDs are made from
+bridge 1's bus and the bridge index, and only the bus is held. A message can
+be offered every second cycle, which is ample for errors.
+
+The counters are listed in the following table. Each is a 16-bit register on
+``i_sticky_rst_n`` with a ripple incrementer whose carry out is the saturation
+test, so a full counter is not written. The events of one port are one-hot,
+so the malformed and unsupported counters of a bridge share one incrementer
+behind a multiplexer.
+
+================= ======== ========================================= ============
+Counter           Bridges  Incremented by                            Incrementer
+================= ======== ========================================= ============
+``malformed``     0 to 4   ``malformed``, ``overflow``               Shared
+``unsupported``   0 to 4   ``ur_np``, ``ur_posted``, ``cpl_drop``    Shared
+``flush_drop``    1 to 4   ``i_drop_valid``                          Own
+``flush_ur``      1 to 4   ``i_flush_ur``                            Own
+================= ======== ========================================= ============
+
+The upstream bridge's flush counters are constant zero and have no flops. The
+longest path runs from an event flop in the ingress through the counter
+multiplexer and the 16-stage carry chain to a counter enable, about 20 gates.
+
+The unit asserts that the offer holds while it waits and names a pending flag,
+that each port's events are one-hot and known, that port 0 raises no flush or
+received system error, and that every counter only grows and stays at FFFFh.
+``dv/unit/err`` checks the unit cycle by cycle against its own model.
+
 9. Resets
 =========
 

@@ -290,18 +290,18 @@ claiming downstream bridge's Memory Space Enable. Requests arriving at port k
 (1 to 4) need bridge k's Bus Master Enable, and leave the switch upstream only
 with the upstream bridge's Bus Master Enable.
 
-========= =========================================== =========================
-Ingress   Condition                                   Egress
-========= =========================================== =========================
-0         In the window of downstream bridge k        k
-0         Otherwise                                   Unsupported
-k         In the window of downstream bridge j, j!=k  j (peer to peer)
-k         In bridge k's own window, inside the upstream   Unsupported
+========= ============================================= =======================
+Ingress   Condition                                     Egress
+========= ============================================= =======================
+0         In the window of downstream bridge k          k
+0         Otherwise                                     Unsupported
+k         In the window of downstream bridge j, j!=k    j (peer to peer)
+k         In bridge k's own window, inside the upstream Unsupported
           bridge's windows
-k         Outside every downstream window and outside 0
+k         Outside every downstream window and outside   0
           the upstream bridge's windows
-k         Otherwise                                   Unsupported
-========= =========================================== =========================
+k         Otherwise                                     Unsupported
+========= ============================================= =======================
 
 Port k does not compare bridge k's own windows. A request in bridge k's own
 window is unsupported because software places that window inside the upstream
@@ -342,11 +342,58 @@ bus, below the internal bus)
 A configuration request received on ports 1 to 4 gets UR.
 
 Messages with implicit routing are handled as follows. Messages routed to the
-root complex go from ports 1 to 4 to port 0. Messages routed by address follow
-the memory table. Vendor-defined Type 1 messages terminated locally are
-discarded. Broadcast, local and gathered messages, INTx, PM and slot power
-messages are part of the port services, which are not built yet: they are
-discarded and counted as unsupported posted requests until then.
+root complex go from ports 1 to 4 to port 0, apart from the error messages
+below. Messages routed by address follow the memory table. Vendor-defined
+Type 1 messages terminated locally are discarded. Broadcast, local and
+gathered messages, INTx, PM and slot power messages are part of the port
+services, which are not built yet: they are discarded and counted as
+unsupported posted requests until then. A message routed to the root complex
+that arrives at port 0 is unsupported.
+
+ERR_COR, ERR_NONFATAL and ERR_FATAL (Msg without data, routed to the root
+complex, codes 30h, 31h and 33h) received on port k (1 to 4) are forwarded to
+port 0 unchanged only while the SERR# Enable bits of the snapshot listed in the
+following table are set.
+
+================================ ==============================================
+Message received on port k       Forwarded when
+================================ ==============================================
+ERR_COR                          Bridge Control SERR# Enable of bridge k and of
+                                 the upstream bridge
+ERR_NONFATAL, ERR_FATAL          As ERR_COR, and Command SERR# Enable of bridge
+                                 k and of the upstream bridge
+================================ ==============================================
+
+Otherwise the message is discarded with its credits returned, and it is
+neither counted nor reported. It is discarded the same way while port 0's link
+is down. ERR_NONFATAL and ERR_FATAL received on port k set bridge k's
+Received System Error whether they are forwarded or not (section 10.1). A
+message with data that carries one of these codes is routed as any other
+message to the root complex.
+
+A bridge in D3hot (PowerState 11b, section 9) forwards no request routed by
+address and no Type 1 configuration request. Such a request is unsupported
+when any bridge on its route is in D3hot. The bridges on each route are listed
+in the following table.
+
+=========================================== ==================================
+Request                                     Bridges on the route
+=========================================== ==================================
+Memory, I/O or message routed by address,   Upstream bridge, bridge k
+port 0 to port k
+Memory, I/O or message routed by address,   Bridge k, upstream bridge
+port k to port 0
+Memory, I/O or message routed by address,   Bridge j, bridge k
+port j to port k (peer to peer)
+Type 1 configuration request forwarded to   Bridge k
+port k, converted or unchanged
+Configuration request to a bridge itself,   None, passed as in D0
+completion, message routed by ID or to the
+root complex
+=========================================== ==================================
+
+The power state is part of the routing snapshot, so a TLP decoded before a
+PowerState write keeps its route.
 
 6.2 Unsupported requests
 ------------------------
@@ -361,7 +408,10 @@ completion that cannot be routed. The credits of every TLP the switch
 answers or discards are returned.
 
 A request routed to a downstream port whose ``link_up`` is low is unsupported,
-and a completion routed to it is discarded.
+and a completion routed to it is discarded. A request whose route passes
+through a bridge in D3hot (section 6.1) is unsupported in the same way. Every
+unsupported request and every discarded completion is counted and reported by
+the bridge of the ingress port (section 10).
 
 6.3 Malformed TLPs
 ------------------
@@ -380,7 +430,8 @@ and counted:
 * a memory request with Length 1 and a non-zero Last DW BE, or with Length
   above 1 and a zero First DW BE or Last DW BE.
 
-Poisoned TLPs are forwarded unchanged.
+Poisoned TLPs are forwarded unchanged and recorded in the status registers of
+the ingress port's bridge (section 10.1).
 
 7. Ordering
 ===========
@@ -436,3 +487,106 @@ to the first egress beat
 Latency is counted from the cycle in which a TLP's last beat is transferred
 (cycle 0) to the first cycle in which ``tx_valid`` is high with that TLP's
 first beat, on an otherwise idle switch with partner credits available.
+
+10. Error Reporting
+===================
+
+10.1 Detection
+--------------
+
+Every error the switch detects is charged to the bridge of the port on which
+the TLP arrived: the upstream bridge for port 0, on its primary side, and
+downstream bridge k for port k, on its secondary side. A TLP has at most one
+of the errors below, so a poisoned TLP that is malformed or unsupported is
+recorded only as malformed or unsupported. The errors, the RW1C bits they set
+and the message each one may send are listed in the following table. Device
+Status is in the PCI Express capability, and Status and Secondary Status are
+in the Type 1 header (section 9).
+
+============================ ===================== ========================= ============ ======================================
+Error                        Device Status set     Status or Secondary       Message      Sent when
+                                                   Status set
+============================ ===================== ========================= ============ ======================================
+Malformed TLP (6.3)          Fatal (18)            None                      ERR_FATAL    Fatal Reporting Enable or SERR# Enable
+Receiver overflow (4.1)      Fatal (18)            None                      ERR_FATAL    Fatal Reporting Enable or SERR# Enable
+Unsupported posted request   UR (19),              None                      ERR_NONFATAL UR Reporting Enable, and Non-Fatal
+(6.2)                        Non-Fatal (17)                                               Reporting Enable or SERR# Enable
+Unsupported non-posted       UR (19),              None                      ERR_COR      UR Reporting Enable and Correctable
+request, UR completion sent  Correctable (16)                                             Reporting Enable
+Unexpected completion,       Correctable (16)      None                      ERR_COR      Correctable Reporting Enable
+discarded (6.1)
+Poisoned request forwarded   None                  Detected Parity Error     None
+                                                   (15)
+Poisoned completion          None                  Detected Parity Error     None
+forwarded                                          (15), Master Data Parity
+                                                   Error (8) when Parity
+                                                   Error Response is set
+ERR_NONFATAL or ERR_FATAL    None                  Secondary Status          Forwarded
+received on port k                                 Received System Error     under 6.1
+                                                   (14) of bridge k
+============================ ===================== ========================= ============ ======================================
+
+Poisoned TLPs set bits of the Status register on port 0 and of the Secondary
+Status register on port k. Parity Error Response is Command bit 6 on port 0
+and Bridge Control bit 0 on port k. SERR# Enable is Command bit 8 of the
+detecting bridge, and the reporting enables are its Device Control bits 0 to 3.
+An unsupported non-posted request and an unexpected completion are advisory
+non-fatal errors, so they are reported with ERR_COR. When an error sends
+ERR_NONFATAL or ERR_FATAL while the bridge's SERR# Enable is set, the bridge's
+Status Signaled System Error (14) is set with the Device Status bits, also when
+the message merges with one already pending (section 10.2).
+
+10.2 Messages
+-------------
+
+The switch writes each error message as a 4-dword Msg without data: routing
+000b (to the root complex), TC 0, attributes 0, the detecting bridge's ID as
+Requester ID and bytes 8 to 15 zero. The upstream bridge's ID is its captured
+bus, device 0, function 0, and downstream bridge k's ID is the internal bus,
+device k-1, function 0. The message codes are listed in the following table.
+
+============== ====
+Message        Code
+============== ====
+ERR_COR        30h
+ERR_NONFATAL   31h
+ERR_FATAL      33h
+============== ====
+
+Messages leave on port 0 as posted TLPs and are not ordered against TLPs
+received on any port. Each bridge keeps one pending flag per message code. An
+error that sends a message sets its flag, and the flag clears when that
+message has been handed to the local writer. An error whose flag is already
+set makes no further message, so a burst of errors of one kind at one bridge
+gives one message, or two when the burst spans the hand-over. Pending
+messages are handed over one at a time, the most severe message of a bridge
+first, with the bridges in round robin from the one after the bridge served
+last (bridge 1 first after a reset). The Requester ID is taken when a message
+is chosen, so a bus number written while it waits does not change it. The
+core reset that follows an upstream link-down discards every pending message.
+
+10.3 Counters
+-------------
+
+Each bridge counts errors in four counters of 16 bits that saturate at FFFFh.
+They are sticky: ``i_rst_n`` clears them, and the core reset that follows an
+upstream link-down does not. Software reads them in the bridge's
+vendor-specific extended capability (section 9). The counters are listed in
+the following table.
+
+============== ====== ============================================================
+Counter        Offset Counts
+============== ====== ============================================================
+malformed      108h   Malformed TLPs and receiver overflows received on the port
+unsupported    10Ch   Unsupported requests, posted and non-posted, and unexpected
+                      completions received on the port
+flush_drop     110h   Posted and completion TLPs dropped at the port's egress
+                      because its link went down, the TLP in mid-transmission
+                      included (ports 1 to 4)
+flush_ur       114h   UR completions made by the link-down flush of the port
+                      (ports 1 to 4)
+============== ====== ============================================================
+
+The upstream bridge's flush_drop and flush_ur read 0, because port 0 has no
+flush. An error message from below that is discarded under section 6.1 and a
+vendor-defined Type 1 message terminated locally are not counted.
