@@ -340,27 +340,28 @@ module csw_ingress_decode
   logic [BRIDGES-1:0]   space_ok;
   logic                 own_ok;
   logic                 up_ok;
+  logic                 mem_kind;
+  logic                 io_kind;
+  logic                 d3_kind;
 
-  assign addr_req  = (kind == RK_MEM) || (kind == RK_IO);
+  assign mem_kind  = (kind == RK_MEM);
+  assign io_kind   = (kind == RK_IO);
+  assign addr_req  = mem_kind || io_kind;
   assign addr_kind = addr_req || (kind == RK_MSG_ADR);
+  assign d3_kind   = addr_kind || (kind == RK_CFG);
 
   always_comb begin
     for (int b = 0; b < BRIDGES; b++) begin
-      case (kind)
-        RK_MEM:             space_ok[b] = i_port_up[b] && i_bridge_cfg[b].mem_en && !i_bridge_cfg[b].d3hot;
-        RK_IO:              space_ok[b] = i_port_up[b] && i_bridge_cfg[b].io_en && !i_bridge_cfg[b].d3hot;
-        RK_MSG_ADR, RK_CFG: space_ok[b] = i_port_up[b] && !i_bridge_cfg[b].d3hot;
-        default:            space_ok[b] = i_port_up[b];
-      endcase
+      space_ok[b] = i_port_up[b]
+                    && (!mem_kind || i_bridge_cfg[b].mem_en)
+                    && (!io_kind || i_bridge_cfg[b].io_en)
+                    && !(d3_kind && i_bridge_cfg[b].d3hot);
     end
     if (PORT_ID == 0) begin
-      case (kind)
-        RK_MEM:     own_ok = i_bridge_cfg[0].mem_en && !i_bridge_cfg[0].d3hot;
-        RK_IO:      own_ok = i_bridge_cfg[0].io_en && !i_bridge_cfg[0].d3hot;
-        RK_MSG_ADR: own_ok = !i_bridge_cfg[0].d3hot;
-        default:    own_ok = 1'b1;
-      endcase
-      up_ok = 1'b0;
+      own_ok = (!mem_kind || i_bridge_cfg[0].mem_en)
+               && (!io_kind || i_bridge_cfg[0].io_en)
+               && !(addr_kind && i_bridge_cfg[0].d3hot);
+      up_ok  = 1'b0;
     end else begin
       own_ok = (!addr_req || i_bridge_cfg[PORT_ID].bus_master)
                && !(addr_kind && i_bridge_cfg[PORT_ID].d3hot);
@@ -380,15 +381,16 @@ module csw_ingress_decode
   logic sys_err;
 
   if (PORT_ID != 0) begin : g_err_msg
+    logic err_code;
     logic err_cor;
-    logic err_sys;
     logic err_bc_en;
     logic err_cmd_en;
 
-    assign err_cor    = (msg_code == MSG_ERR_COR);
-    assign err_sys    = (msg_code == MSG_ERR_NONFATAL) || (msg_code == MSG_ERR_FATAL);
-    assign err_msg    = (fmt == FMT_4DW) && (tlp_type == {TYPE_MSG_HI, MSG_RT_RC}) && (err_cor || err_sys);
-    assign sys_err    = err_msg && err_sys;
+    // Codes 30h, 31h and 33h
+    assign err_code   = (msg_code[7:2] == 6'b001100) && (msg_code[1:0] != 2'b10);
+    assign err_cor    = !msg_code[0];
+    assign err_msg    = (fmt == FMT_4DW) && (tlp_type == {TYPE_MSG_HI, MSG_RT_RC}) && err_code;
+    assign sys_err    = err_msg && msg_code[0];
     assign err_bc_en  = i_bridge_cfg[PORT_ID].bc_serr_en && i_bridge_cfg[0].bc_serr_en;
     assign err_cmd_en = i_bridge_cfg[PORT_ID].serr_en && i_bridge_cfg[0].serr_en;
     assign err_ok     = err_bc_en && (err_cor || err_cmd_en);
