@@ -315,7 +315,10 @@ Completions are routed by the bus number of their Requester ID. A bus within
 downstream bridge k's secondary to subordinate range goes to port k, a bus
 outside the upstream bridge's secondary to subordinate range goes to port 0,
 and any other bus, including the internal bus, is unsupported. Messages routed
-by ID use the same table on the destination ID.
+by ID use the same table on the destination ID. A bridge whose Secondary Bus
+Number is 0 claims no bus, neither here nor for configuration requests,
+because bus 0 is never below a bridge and software numbers the bridges one at
+a time during enumeration.
 
 Configuration requests are accepted only at port 0, as the following table
 shows.

@@ -255,6 +255,7 @@ module csw_ingress_decode
       logic              limit_diff_32;
       logic              mem_hit;
       logic              io_hit;
+      logic              bus_named;
       logic              bus_hit;
       win_cmp_t          result;
 
@@ -304,7 +305,11 @@ module csw_ingress_decode
                        && seg_at_least(narrow_addr, i_bridge_cfg[b].mem_base)
                        && seg_at_least(i_bridge_cfg[b].mem_limit, narrow_addr);
       assign io_hit  = (base_above_20 || !base_diff_20) && !limit_above_20;
-      assign bus_hit = (base_above[0] || !base_diff[0]) && !limit_above[0];
+
+      // A bridge whose secondary bus is still 0 claims no bus, because bus 0
+      // is never below a bridge and enumeration numbers one bridge at a time
+      assign bus_named = (i_bridge_cfg[b].sec_bus != '0);
+      assign bus_hit   = bus_named && (base_above[0] || !base_diff[0]) && !limit_above[0];
 
       always_comb begin
         case (op)
@@ -321,7 +326,7 @@ module csw_ingress_decode
       end
 
       assign cmp[b]        = result;
-      assign bus_at_sec[b] = !base_diff[0];
+      assign bus_at_sec[b] = bus_named && !base_diff[0];
     end else begin : g_own
       assign cmp[b]        = '0;
       assign bus_at_sec[b] = 1'b0;
