@@ -24,6 +24,8 @@ csw_egress.sv
 csw_cfg_bridge.sv
 csw_cfg.sv
 csw_err_report.sv
+csw_err_writer.sv
+csw_err_flush.sv
 csw_err.sv
 csw_rst.sv
 csw_top.sv

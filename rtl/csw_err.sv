@@ -1,5 +1,5 @@
 // =============================================================================
-// csw_err.sv : local TLP writer, link enables and error events
+// csw_err.sv : local writer, link-down flush and error reporting
 // =============================================================================
 
 module csw_err
@@ -69,136 +69,83 @@ module csw_err
 );
 
   // ===========================================================================
-  // Completion header
+  // Link-down flush
   // ===========================================================================
-  localparam int CPL_HDR_DW = 3;
+  logic [NUM_PORTS-1:0] link_disable;
+  logic [NUM_PORTS-1:0] ur_open;
+  logic [NUM_PORTS-1:0] ur_busy;
+  logic [NUM_PORTS-1:0] enq_busy;
+  logic [NUM_PORTS-1:0] flush_ur;
 
-  typedef enum logic [1:0] {
-    S_IDLE  = 2'd0,
-    S_WRITE = 2'd1,
-    S_ENQ   = 2'd2
-  } state_e;
-
-  state_e      state_r;
-  cpl_gen_t    cpl_r;
-  logic        accept;
-  logic [31:0] hdr_dw0;
-  logic [31:0] hdr_dw1;
-  logic [31:0] hdr_dw2;
-
-  // Byte 0 of the TLP travels in bits 7:0, so each header dword as drawn in
-  // the base specification is byte-reversed into the cell.
-  function automatic logic [31:0] wire_order(input logic [31:0] dw);
-    return {dw[7:0], dw[15:8], dw[23:16], dw[31:24]};
-  endfunction
-
-  assign hdr_dw0 = {cpl_r.with_data ? FMT_3DW_DATA : FMT_3DW,
-                    TYPE_CPL,
-                    1'b0,                                   // T9
-                    cpl_r.tc,
-                    1'b0,                                   // T8
-                    cpl_r.attr[2],                          // IDO
-                    1'b0,                                   // LN
-                    1'b0,                                   // TH
-                    1'b0,                                   // TD
-                    1'b0,                                   // EP
-                    cpl_r.attr[1:0],                        // RO, NS
-                    2'b00,                                  // AT
-                    cpl_r.with_data ? 10'd1 : 10'd0};
-  assign hdr_dw1 = {cpl_r.cpl_id, cpl_r.status, 1'b0, cpl_r.byte_count};
-  assign hdr_dw2 = {cpl_r.req_id, cpl_r.tag, 1'b0, cpl_r.lower_addr};
-
-  // ===========================================================================
-  // Sequencing
-  // ===========================================================================
-  assign o_cpl_ready = (state_r == S_IDLE);
-  assign accept      = i_cpl_valid && o_cpl_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= S_IDLE;
-    end else begin
-      case (state_r)
-        S_IDLE:  if (accept) state_r <= S_WRITE;
-        S_WRITE: if (i_wr_gnt) state_r <= S_ENQ;
-        S_ENQ:   if (i_enq_ready) state_r <= S_IDLE;
-        default: state_r <= S_IDLE;
-      endcase
-    end
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_port
+    assign link_disable[n] = (n != 0) && i_err_cfg[n].link_disable;
+    assign enq_busy[n]     = o_enq_valid && (o_enq_port == PORT_W'(n));
   end
 
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      cpl_r <= i_cpl;
-    end
-  end
+  csw_err_flush #(
+    .PORTS (NUM_PORTS)
+  ) u_flush (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_link_up      (i_link_up),
+    .i_link_disable (link_disable),
+    .o_link_enable  (o_link_enable),
+    .o_flush        (o_flush),
+    .o_ur_open      (ur_open),
+    .i_ur_busy      (ur_busy),
+    .i_enq_busy     (enq_busy),
+    .i_egr_idle     (i_egr_idle),
+    .i_port_empty   (i_port_empty),
+    .i_ing_busy     (i_ing_busy),
+    .i_ing_route_up (i_ing_route_up),
+    .i_rx_idle      (i_rx_idle),
+    .o_fc_restart   (o_fc_restart)
+  );
 
   // ===========================================================================
-  // Cell write in place
+  // Local writer
   // ===========================================================================
-  assign o_wr_req  = (state_r == S_WRITE);
-  assign o_wr_cell = cpl_r.head_cell;
-  assign o_wr_pop  = 1'b0;
-  assign o_wr_data = {{(CELL_DW - CPL_HDR_DW - 1) * 32{1'b0}},
-                      cpl_r.with_data ? cpl_r.data : 32'h0000_0000,
-                      wire_order(hdr_dw2),
-                      wire_order(hdr_dw1),
-                      wire_order(hdr_dw0)};
+  logic     msg_valid;
+  logic     msg_ready;
+  msg_gen_t msg;
 
-  always_comb begin
-    o_wr_link          = '0;
-    o_wr_link.last     = 1'b1;
-    o_wr_link.dw_count = cpl_r.with_data ? 4'(CPL_HDR_DW + 1) : 4'(CPL_HDR_DW);
-  end
-
-  // ===========================================================================
-  // Enqueue after the write grant
-  // ===========================================================================
-  assign o_enq_valid = (state_r == S_ENQ);
-  assign o_enq_port  = cpl_r.port;
-  assign o_enq_cls   = CLS_CPL;
-
-  always_comb begin
-    o_enq_desc           = '0;
-    o_enq_desc.cell0     = cpl_r.head_cell;
-    o_enq_desc.dwords    = cpl_r.with_data ? TLP_DW_W'(CPL_HDR_DW + 1) : TLP_DW_W'(CPL_HDR_DW);
-    o_enq_desc.tx_data   = cpl_r.with_data ? TLP_DCRED_W'(1) : '0;
-    o_enq_desc.ro        = cpl_r.attr[1];
-    o_enq_desc.stamp_src = SRC_LOCAL;
-    o_enq_desc.ret_src   = cpl_r.ret_src;
-    o_enq_desc.ret_cls   = cpl_r.ret_cls;
-    o_enq_desc.ret_data  = cpl_r.ret_data;
-  end
-
-  // ===========================================================================
-  // Chain discard
-  // ===========================================================================
-  assign o_disc_valid = 1'b0;
-  assign o_disc_cell0 = '0;
-  assign o_disc_cell1 = '0;
-  assign o_disc_cells = '0;
-
-  // ===========================================================================
-  // Link enables
-  // ===========================================================================
-  logic link_enable_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      link_enable_r <= 1'b0;
-    end else begin
-      link_enable_r <= 1'b1;
-    end
-  end
-
-  assign o_link_enable = {NUM_PORTS{link_enable_r}};
+  csw_err_writer u_writer (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_cpl_valid     (i_cpl_valid),
+    .o_cpl_ready     (o_cpl_ready),
+    .i_cpl           (i_cpl),
+    .i_ur_valid      (i_ur_valid),
+    .i_ur_open       (ur_open),
+    .o_ur_ready      (o_ur_ready),
+    .i_ur            (i_ur),
+    .i_err_cfg       (i_err_cfg),
+    .o_ur_busy       (ur_busy),
+    .o_flush_ur      (flush_ur),
+    .i_msg_valid     (msg_valid),
+    .o_msg_ready     (msg_ready),
+    .i_msg           (msg),
+    .i_pre_cell      (i_pre_cell),
+    .i_pre_valid     (i_pre_valid),
+    .o_wr_req        (o_wr_req),
+    .o_wr_cell       (o_wr_cell),
+    .o_wr_data       (o_wr_data),
+    .o_wr_link       (o_wr_link),
+    .o_wr_pop        (o_wr_pop),
+    .i_wr_gnt        (i_wr_gnt),
+    .o_enq_valid     (o_enq_valid),
+    .i_enq_ready     (i_enq_ready),
+    .o_enq_port      (o_enq_port),
+    .o_enq_cls       (o_enq_cls),
+    .o_enq_desc      (o_enq_desc),
+    .i_egr_ret_valid (i_egr_ret_valid),
+    .i_egr_ret_src   (i_egr_ret_src),
+    .i_egr_ret_data  (i_egr_ret_data)
+  );
 
   // ===========================================================================
   // Error reporting
   // ===========================================================================
-  logic     msg_valid;
-  msg_gen_t msg;
-
   csw_err_report u_report (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
@@ -206,61 +153,35 @@ module csw_err
     .i_ing_evt      (i_ing_evt),
     .i_drop_valid   (i_drop_valid),
     .i_drop_cls     (i_drop_cls),
-    .i_flush_ur     ('0),
+    .i_flush_ur     (flush_ur),
     .i_err_cfg      (i_err_cfg),
     .o_err_set      (o_err_set),
     .o_err_cnt      (o_err_cnt),
     .o_msg_valid    (msg_valid),
-    .i_msg_ready    (1'b0),
+    .i_msg_ready    (msg_ready),
     .o_msg          (msg)
   );
 
   // ===========================================================================
-  // Link-down flush
+  // Chain discard
   // ===========================================================================
-  assign o_ur_ready   = '0;
-  assign o_flush      = '0;
-  assign o_fc_restart = '0;
+  // Every TLP the writer handles keeps its cells, so no chain is dropped here.
+  assign o_disc_valid = 1'b0;
+  assign o_disc_cell0 = '0;
+  assign o_disc_cell1 = '0;
+  assign o_disc_cells = '0;
 
-  // Completions are written into the request's own cell, so no local cell is
-  // drawn yet. The flush inputs and messages are not used yet.
   logic unused_ok;
-  assign unused_ok = (^i_pre_cell) ^ i_pre_valid ^ i_disc_ready
-                   ^ (^i_free_count) ^ (^i_link_up) ^ (^i_egr_ret_valid)
-                   ^ (^i_egr_ret_src) ^ (^i_egr_ret_data) ^ (^i_ur_valid) ^ (^i_ur)
-                   ^ (^i_egr_idle) ^ (^i_port_empty) ^ (^i_ing_busy) ^ (^i_ing_route_up)
-                   ^ (^i_rx_idle) ^ msg_valid ^ (^msg);
+  assign unused_ok = i_disc_ready ^ (^i_free_count);
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_cpl_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cpl_valid && !o_cpl_ready |=> i_cpl_valid && $stable(i_cpl));
-  a_cpl_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cpl_valid |-> !$isunknown(i_cpl));
-  a_cpl_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cpl_valid |-> i_cpl.port < PORT_W'(NUM_PORTS));
-  a_wr_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req && !i_wr_gnt |=> o_wr_req && $stable(o_wr_cell) && $stable(o_wr_data)
-                              && $stable(o_wr_link));
-  a_gnt_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_gnt |-> o_wr_req);
-  a_enq_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(o_enq_port) && $stable(o_enq_desc));
-  a_enq_after_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(o_enq_valid) |-> $past(o_wr_req && i_wr_gnt));
   a_no_disc : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_disc_valid);
   a_link_enable_reset : assert property (@(posedge i_clk)
-    !i_rst_n |=> o_link_enable == '0);
-  a_link_enable_run : assert property (@(posedge i_clk)
-    i_rst_n |=> o_link_enable == '1 || !i_rst_n);
-
-  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_ret_chk
-    a_no_local_ret : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_egr_ret_valid[e] |-> i_egr_ret_src[e] != SRC_LOCAL);
-  end
+    !i_rst_n |-> o_link_enable == '0);
 `endif
 
 endmodule

@@ -131,17 +131,14 @@ module csw_fc
   logic [GROW_W-1:0]  grow_class;
   logic [STEP_W-1:0]  grow_steps;
 
-  logic [(1<<SRC_W)-1:0] link_by_src;
-
-  assign link_by_src = (1 << SRC_W)'(i_link_up);
-
+  // A return counts whatever the state of its port's link, because the
+  // flush of a port waits for all of its credits before the restart.
   for (genvar p = 0; p < PORTS; p++) begin : g_req
     // A return to the local writer is taken and dropped
     assign req_valid[p]         = i_ing_ret_valid[p];
     assign req_valid[PORTS + p] = i_egr_ret_valid[p];
-    assign req_keep[p]          = i_link_up[p];
-    assign req_keep[PORTS + p]  = (i_egr_ret_src[p] < SRC_W'(PORTS))
-                               && link_by_src[i_egr_ret_src[p]];
+    assign req_keep[p]          = 1'b1;
+    assign req_keep[PORTS + p]  = (i_egr_ret_src[p] < SRC_W'(PORTS));
   end
 
   assign req_valid[REQ_GROW] = grow_valid;
@@ -237,11 +234,13 @@ module csw_fc
   // ===========================================================================
   // Advertised limits
   // ===========================================================================
-  // One adder serves every port and class. A return counts only if the link
-  // of its port was up when it was chosen and is up when it is added.
+  // One adder serves every port and class. The limits of a port keep
+  // counting while its link is down and load their initial values only on
+  // a restart.
   logic [PORTS-1:0][NUM_CLS-1:0][HCRED_W-1:0] cl_hdr_r;
   logic [PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0] cl_data_r;
   logic [LIM_N-1:0]                           link_of;
+  logic [LIM_N-1:0]                           restart_of;
   logic                                       stage_live;
   logic [HCRED_W-1:0]                         sum_hdr;
   logic [DCRED_W-1:0]                         sum_data;
@@ -258,7 +257,7 @@ module csw_fc
                         : (stage_cls_r[0] ? cl_data_r[p][1] : cl_data_r[p][0]);
   end
 
-  assign stage_live = stage_valid_r && link_by_src[stage_port_r];
+  assign stage_live = stage_valid_r;
   assign sum_hdr    = port_hdr[stage_port_r] + HCRED_W'(stage_hdr_r);
   assign sum_data   = port_data[stage_port_r] + DCRED_W'(stage_data_r);
 
@@ -266,11 +265,12 @@ module csw_fc
     localparam int P = i / NUM_CLS;
     localparam int C = i % NUM_CLS;
 
-    assign link_of[i] = i_link_up[P];
+    assign link_of[i]    = i_link_up[P];
+    assign restart_of[i] = i_restart[P];
     assign bump[i]    = stage_live && (stage_port_r == PORT_W'(P)) && (stage_cls_r == 2'(C));
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !link_of[i]) begin
+      if (!i_rst_n || restart_of[i]) begin
         cl_hdr_r[P][C]  <= INIT_HDR[i];
         cl_data_r[P][C] <= INIT_DATA[i];
       end else if (bump[i]) begin
@@ -287,6 +287,7 @@ module csw_fc
   // Window growth
   // ===========================================================================
   logic [GROW_N-1:0]              grow_link_up;
+  logic [GROW_N-1:0]              grow_restart;
   logic [GROW_N-1:0][HCRED_W-1:0] grow_cl_hdr;
   logic [GROW_N-1:0]              grow_ack;
   logic [GROW_N-1:0][HCRED_W-1:0] grow_cr_hdr;
@@ -302,6 +303,7 @@ module csw_fc
     localparam int I = grow_index(k);
 
     assign grow_link_up[k] = link_of[I];
+    assign grow_restart[k] = restart_of[I];
     assign grow_cl_hdr[k]  = cl_hdr_r[I / NUM_CLS][I % NUM_CLS];
     assign grow_ack[k]     = upd_ack_flat[I];
     assign grow_cr_hdr[k]  = cr_hdr_flat[I];
@@ -316,6 +318,7 @@ module csw_fc
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_link_up    (grow_link_up),
+    .i_restart    (grow_restart),
     .i_cl_hdr     (grow_cl_hdr),
     .i_upd_ack    (grow_ack),
     .i_cr_hdr     (grow_cr_hdr),
@@ -366,6 +369,7 @@ module csw_fc
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_link_up    (i_link_up[p]),
+      .i_restart    (i_restart[p]),
       .i_pfc_valid  (i_pfc_valid[p]),
       .i_pfc_init   (i_pfc_init[p]),
       .i_pfc_cls    (i_pfc_cls[p]),
@@ -382,12 +386,53 @@ module csw_fc
   end
 
   // ===========================================================================
-  // Receive idle and restart
+  // Receive idle
   // ===========================================================================
-  assign o_rx_idle = '0;
+  // TLPs received and not yet returned, per port. The ingress counts one
+  // header credit per TLP it takes in, and clears its counts at the end of
+  // the cycle in which link-up falls, so a change of bit 0 is a receipt
+  // exactly when the link was up in the cycle before. Every return, from
+  // either side, gives back one header.
+  localparam int OUT_W = $clog2(INIT_HDR[0] + INIT_HDR[1] + INIT_HDR[2] + 1);
 
-  logic unused_restart;
-  assign unused_restart = ^i_restart;
+  logic [PORTS-1:0][NUM_CLS-1:0] cr_lsb_r;
+  logic [PORTS-1:0]              rx_link_r;
+  logic [PORTS-1:0][OUT_W-1:0]   out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cr_lsb_r  <= '0;
+      rx_link_r <= '0;
+    end else begin
+      rx_link_r <= i_link_up;
+      for (int p = 0; p < PORTS; p++) begin
+        for (int c = 0; c < NUM_CLS; c++) begin
+          cr_lsb_r[p][c] <= i_cr_hdr[p][c][0];
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_out
+    logic received;
+    logic returned;
+
+    assign received = rx_link_r[p] && (cr_lsb_r[p] != {i_cr_hdr[p][2][0], i_cr_hdr[p][1][0],
+                                                       i_cr_hdr[p][0][0]});
+    assign returned = stage_valid_r && !stage_grow_r && (stage_port_r == PORT_W'(p));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        out_r[p] <= '0;
+      end else if (received != returned) begin
+        out_r[p] <= received ? out_r[p] + 1'b1 : out_r[p] - 1'b1;
+      end
+    end
+
+    // A growth step on its way to the limits counts as a return in flight
+    assign o_rx_idle[p] = (out_r[p] == '0) && !(stage_valid_r && (stage_port_r == PORT_W'(p)))
+                          && !(grow_valid && (GROW_PORT[grow_class] == PORT_W'(p)));
+  end
 
   // ===========================================================================
   // Assertions
@@ -432,9 +477,7 @@ module csw_fc
     end
   end
 
-  // Credits accepted at the handshake, against credits added to the limits.
-  // A return is due to a limit when its port's link is up in the cycle before
-  // the transfer and in the transfer cycle.
+  // Credits accepted at the handshake, against credits added to the limits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offered_hdr  <= '0;
@@ -443,8 +486,7 @@ module csw_fc
       added_data   <= '0;
     end else begin
       for (int r = 0; r < REQ_N; r++) begin
-        if (req_fire[r] && (req_port[r] < SRC_W'(PORTS))
-            && link_up_d[req_port[r]] && i_link_up[req_port[r]]) begin
+        if (req_fire[r] && (req_port[r] < SRC_W'(PORTS))) begin
           offered_hdr[flat(req_port[r], req_cls[r])]  <= offered_hdr[flat(req_port[r], req_cls[r])] + 32'd1;
           offered_data[flat(req_port[r], req_cls[r])] <= offered_data[flat(req_port[r], req_cls[r])]
                                                         + 32'(req_data[r]);
@@ -509,8 +551,17 @@ module csw_fc
     a_data_within_window : assert property (@(posedge i_clk)
       disable iff (!i_rst_n || !i_link_up[P] || !link_up_d[P])
       (cl_data_r[P][C] - cr_data_flat[i]) <= win_data);
-    a_init_while_down : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_link_up[P] |=> (cl_hdr_r[P][C] == INIT_HDR[i]) && (cl_data_r[P][C] == INIT_DATA[i]));
+    a_init_after_restart : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restart[P] |=> (cl_hdr_r[P][C] == INIT_HDR[i]) && (cl_data_r[P][C] == INIT_DATA[i]));
+  end
+
+  // Every credit of a restarted port is back, so no return of the old link
+  // reaches the new limits and no growth step is lost
+  for (genvar p = 0; p < PORTS; p++) begin : g_restart_chk
+    a_restart_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restart[p] |-> o_rx_idle[p] && !i_link_up[p]);
+    a_restart_no_return : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restart[p] |-> !i_ing_ret_valid[p] && !(stage_valid_r && (stage_port_r == PORT_W'(p))));
   end
 
   for (genvar e = 0; e < PORTS; e++) begin : g_ret_chk

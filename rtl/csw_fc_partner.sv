@@ -8,6 +8,7 @@ module csw_fc_partner
   input  logic                              i_clk,
   input  logic                              i_rst_n,
   input  logic                              i_link_up,
+  input  logic                              i_restart,
 
   // Partner InitFC and UpdateFC
   input  logic                              i_pfc_valid,
@@ -41,7 +42,7 @@ module csw_fc_partner
   logic                            link_drop;
 
   // InitFC arrives before DL_Up, so state is cleared on the falling edge of
-  // link-up only and kept while the link trains.
+  // link-up and on a restart, and kept while the link trains.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_up_r <= 1'b0;
@@ -50,7 +51,7 @@ module csw_fc_partner
     end
   end
 
-  assign link_drop = link_up_r && !i_link_up;
+  assign link_drop = (link_up_r && !i_link_up) || i_restart;
 
   // Class selects; a class field never holds 3
   function automatic logic [HCRED_W-1:0] pick_hdr(input logic [1:0] cls,

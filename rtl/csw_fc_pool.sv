@@ -18,6 +18,7 @@ module csw_fc_pool
   input  logic                             i_clk,
   input  logic                             i_rst_n,
   input  logic [GROW_N-1:0]                i_link_up,
+  input  logic [GROW_N-1:0]                i_restart,
 
   // Limits, acknowledges and received counts of the growable classes
   input  logic [GROW_N-1:0][HCRED_W-1:0]   i_cl_hdr,
@@ -117,7 +118,7 @@ module csw_fc_pool
     assign judged = judge && (judge_class == GROW_W'(k)) && !armed_r[k];
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !i_link_up[k]) begin
+      if (!i_rst_n || !i_link_up[k] || i_restart[k]) begin
         snap_r[k]  <= SNAP_W'(INIT_HDR);
         armed_r[k] <= 1'b0;
       end else if (armed_r[k]) begin
@@ -131,7 +132,7 @@ module csw_fc_pool
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !i_link_up[k]) begin
+      if (!i_rst_n || i_restart[k]) begin
         steps_r[k] <= '0;
       end else if (judged && grow) begin
         steps_r[k] <= steps_after;
@@ -183,7 +184,7 @@ module csw_fc_pool
   // Pool in use
   // ===========================================================================
   // Every pass over the classes sums their steps, and room_r is reloaded at
-  // the end of the pass. Between passes a link-down only frees steps, so
+  // the end of the pass. Between passes a restart only frees steps, so
   // room_r stays on the safe side.
   logic [ROOM_W-1:0] cost;
   logic [ROOM_W-1:0] used_nxt;
@@ -215,7 +216,7 @@ module csw_fc_pool
       grow_valid_r <= 1'b0;
     end else if (grow) begin
       grow_valid_r <= 1'b1;
-    end else if (i_grow_take || !i_link_up[grow_class_r]) begin
+    end else if (i_grow_take) begin
       grow_valid_r <= 1'b0;
     end
   end
@@ -227,9 +228,9 @@ module csw_fc_pool
     end
   end
 
-  // A request of a port whose link is down is not offered, so the limit and
-  // the step count restart together.
-  assign o_grow_valid = grow_valid_r && i_link_up[grow_class_r];
+  // A request decided before a link-down is still added, because its steps
+  // are already counted. The restart waits for it.
+  assign o_grow_valid = grow_valid_r;
   assign o_grow_class = grow_class_r;
   assign o_grow_steps = grow_steps_r;
 
@@ -257,6 +258,8 @@ module csw_fc_pool
     i_grow_take |-> grow_valid_r);
   a_grow_one_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grow |-> !grow_valid_r);
+  a_restart_no_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    grow_valid_r |-> !i_restart[grow_class_r]);
 
   for (genvar k = 0; k < GROW_N; k++) begin : g_cap
     a_within_cap : assert property (@(posedge i_clk) disable iff (!i_rst_n)

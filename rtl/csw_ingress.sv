@@ -767,8 +767,37 @@ module csw_ingress
   // ===========================================================================
   // Pipeline occupancy
   // ===========================================================================
-  assign o_busy     = 1'b1;
-  assign o_route_up = '1;
+  // Each slot keeps the link-up vector that its routing sampled at the parse,
+  // until the decision. The output stage then names the one port it still
+  // enqueues to. A header not yet parsed has taken no snapshot.
+  logic [SLOTS-1:0][NUM_PORTS-1:0] sl_up_r;
+  logic [NUM_PORTS-1:0]            slots_up;
+  logic [NUM_PORTS-1:0]            out_up;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sl_up_r <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (parse && (alloc_ptr_r == SLOT_W'(s))) begin
+          sl_up_r[s] <= i_port_up;
+        end else if (take && (free_ptr_r == SLOT_W'(s))) begin
+          sl_up_r[s] <= '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    slots_up = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      slots_up = slots_up | sl_up_r[s];
+    end
+  end
+
+  assign out_up     = (d4_valid_r && d4_enq_r) ? (NUM_PORTS'(1) << d4_port_r) : '0;
+  assign o_route_up = slots_up | out_up;
+  assign o_busy     = p1_valid_r || cur_open_r || (slot_count_r != '0) || d4_valid_r;
 
   // ===========================================================================
   // Assertions
@@ -835,6 +864,14 @@ module csw_ingress
     !(resolve && drop_half));
   a_route_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     route_valid |-> !sl_routed_r[route_slot]);
+  a_snapshot_fwd : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && is_fwd |-> sl_up_r[free_ptr_r][head_route.port]);
+  a_snapshot_ur : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take && is_ur_cpl |-> sl_up_r[free_ptr_r][PORT_ID]);
+  a_route_up_enq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_enq_valid |-> o_route_up[o_enq_port]);
+  a_busy_enq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_enq_valid || o_disc_valid || o_ret_valid || o_cfg_valid) |-> o_busy);
   if (PORT_ID != 0) begin : g_no_cfg_check
     a_no_barrier : assert property (@(posedge i_clk) disable iff (!i_rst_n) !barrier_r);
   end

@@ -856,6 +856,12 @@ module csw_top
     (rx_ready & ~link_up) == '0);
   a_tx_quiet_when_down : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (tx_valid & ~link_up) == '0);
+  a_rx_closed_in_reset : assert property (@(posedge i_clk)
+    !rst_n_core |-> rx_ready == '0);
+  a_enable_low_in_core_reset : assert property (@(posedge i_clk)
+    !rst_n_core |-> link_enable == '0);
+  a_hot_reset_up_down : assert property (@(posedge i_clk)
+    up_hot_reset |-> (hot_reset[NUM_PORTS-1:1] == '1) && !rst_n_core);
 `endif
 
 endmodule

@@ -1,0 +1,390 @@
+// =============================================================================
+// csw_err_writer.sv : local TLP writer for completions and messages
+// =============================================================================
+
+module csw_err_writer
+  import csw_pkg::*;
+#(
+  parameter int LOCAL_CELLS = 8
+) (
+  input  logic                                   i_clk,
+  input  logic                                   i_rst_n,
+
+  // Configuration completions, written in place
+  input  logic                                   i_cpl_valid,
+  output logic                                   o_cpl_ready,
+  input  cpl_gen_t                               i_cpl,
+
+  // Flush UR completions, written in place
+  input  logic [NUM_PORTS-1:0]                   i_ur_valid,
+  input  logic [NUM_PORTS-1:0]                   i_ur_open,
+  output logic [NUM_PORTS-1:0]                   o_ur_ready,
+  input  ur_req_t [NUM_PORTS-1:0]                i_ur,
+  input  bridge_err_cfg_t [NUM_PORTS-1:0]        i_err_cfg,
+  output logic [NUM_PORTS-1:0]                   o_ur_busy,
+  output logic [NUM_PORTS-1:0]                   o_flush_ur,
+
+  // Messages, written into a new cell
+  input  logic                                   i_msg_valid,
+  output logic                                   o_msg_ready,
+  input  msg_gen_t                               i_msg,
+
+  // Cell writer
+  input  logic [PREALLOC-1:0][CELL_W-1:0]        i_pre_cell,
+  input  logic                                   i_pre_valid,
+  output logic                                   o_wr_req,
+  output logic [CELL_W-1:0]                      o_wr_cell,
+  output logic [CELL_BITS-1:0]                   o_wr_data,
+  output link_t                                  o_wr_link,
+  output logic                                   o_wr_pop,
+  input  logic                                   i_wr_gnt,
+
+  // Enqueue
+  output logic                                   o_enq_valid,
+  input  logic                                   i_enq_ready,
+  output logic [PORT_W-1:0]                      o_enq_port,
+  output logic [1:0]                             o_enq_cls,
+  output desc_t                                  o_enq_desc,
+
+  // Departures of local cells
+  input  logic [NUM_PORTS-1:0]                   i_egr_ret_valid,
+  input  logic [NUM_PORTS-1:0][SRC_W-1:0]        i_egr_ret_src,
+  input  logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0]  i_egr_ret_data
+);
+
+  localparam int CPL_HDR_DW = 3;
+  localparam int MSG_HDR_DW = 4;
+  localparam int REQ_N      = NUM_PORTS + 1;       // completion, UR of ports 1 up, message
+  localparam int REQ_MSG    = NUM_PORTS;
+  localparam int USED_W     = $clog2(LOCAL_CELLS + 1);
+  localparam int RET_W      = $clog2(NUM_PORTS + 1);
+
+  // ===========================================================================
+  // Request arbitration
+  // ===========================================================================
+  // Slot 0 is the configuration completion, slots 1 to 4 the flush UR of
+  // that port, slot 5 the message. A UR is not taken before its port's
+  // ingress has been seen idle, and a message only with a local cell to spare.
+  typedef enum logic [1:0] {
+    S_IDLE  = 2'd0,
+    S_WRITE = 2'd1,
+    S_ENQ   = 2'd2
+  } state_e;
+
+  state_e            state_r;
+  logic [USED_W-1:0] used_r;
+  logic              cell_free;
+  logic [REQ_N-1:0]  req;
+  logic [REQ_N-1:0]  prio_r;
+  logic [REQ_N-1:0]  req_high;
+  logic [REQ_N-1:0]  req_pick;
+  logic [REQ_N-1:0]  gnt;
+  logic              accept;
+
+  assign cell_free = (used_r != USED_W'(LOCAL_CELLS)) && i_pre_valid;
+
+  assign req[0]       = i_cpl_valid;
+  assign req[REQ_MSG] = i_msg_valid && cell_free;
+  for (genvar n = 1; n < NUM_PORTS; n++) begin : g_req
+    assign req[n] = i_ur_valid[n] && i_ur_open[n];
+  end
+
+  assign req_high = req & prio_r;
+  assign req_pick = (req_high != '0) ? req_high : req;
+  assign gnt      = (state_r == S_IDLE) ? (req_pick & ~(req_pick - 1'b1)) : '0;
+  assign accept   = (gnt != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prio_r <= '1;
+    end else if (accept) begin
+      prio_r <= ~((gnt << 1) - 1'b1);
+    end
+  end
+
+  assign o_cpl_ready = gnt[0];
+  assign o_msg_ready = gnt[REQ_MSG];
+  assign o_ur_ready  = {gnt[NUM_PORTS-1:1], 1'b0};
+
+  // ===========================================================================
+  // Job register
+  // ===========================================================================
+  cpl_gen_t         cpl_r;
+  logic             msg_r;
+  logic [SRC_W-1:0] stamp_src_r;
+  logic             ro_r;
+  logic [2:0]       routing_r;
+  logic [7:0]       code_r;
+  logic [CELL_W-1:0] msg_cell_r;
+  cpl_gen_t         ur_cpl;
+  ur_req_t          ur_pick;
+  logic [PORT_W-1:0] ur_port;
+
+  always_comb begin
+    ur_pick = '0;
+    ur_port = '0;
+    for (int n = 1; n < NUM_PORTS; n++) begin
+      if (gnt[n]) begin
+        ur_pick = i_ur[n];
+        ur_port = PORT_W'(n);
+      end
+    end
+  end
+
+  always_comb begin
+    ur_cpl            = '0;
+    ur_cpl.head_cell  = ur_pick.head_cell;
+    ur_cpl.port       = PORT_W'(ur_pick.ret_src);
+    ur_cpl.cpl_id     = i_err_cfg[ur_port].bdf;
+    ur_cpl.status     = CPL_UR;
+    ur_cpl.req_id     = ur_pick.req_id;
+    ur_cpl.tag        = ur_pick.tag;
+    ur_cpl.tc         = ur_pick.tc;
+    ur_cpl.attr       = ur_pick.attr;
+    ur_cpl.ret_src    = ur_pick.ret_src;
+    ur_cpl.ret_cls    = ur_pick.ret_cls;
+    ur_cpl.ret_data   = ur_pick.ret_data;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      msg_r       <= gnt[REQ_MSG];
+      stamp_src_r <= gnt[0] ? SRC_LOCAL : SRC_W'(ur_port);
+      ro_r        <= gnt[0] && i_cpl.attr[1];
+      routing_r   <= i_msg.routing;
+      code_r      <= i_msg.code;
+      if (gnt[0]) begin
+        cpl_r <= i_cpl;
+      end else if (gnt[REQ_MSG]) begin
+        cpl_r        <= '0;
+        cpl_r.port   <= i_msg.port;
+        cpl_r.req_id <= i_msg.req_id;
+      end else begin
+        cpl_r <= ur_cpl;
+      end
+    end
+  end
+
+  // Flush UR of a port, from the handoff to its enqueue
+  logic [NUM_PORTS-1:0] ur_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ur_held_r <= '0;
+    end else if (accept) begin
+      ur_held_r <= {gnt[NUM_PORTS-1:1], 1'b0};
+    end else if ((state_r == S_ENQ) && i_enq_ready) begin
+      ur_held_r <= '0;
+    end
+  end
+
+  assign o_ur_busy  = ur_held_r | i_ur_valid;
+  assign o_flush_ur = ((state_r == S_ENQ) && i_enq_ready) ? ur_held_r : '0;
+
+  // ===========================================================================
+  // Sequencing
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= S_IDLE;
+    end else begin
+      case (state_r)
+        S_IDLE:  if (accept) state_r <= S_WRITE;
+        S_WRITE: if (i_wr_gnt) state_r <= S_ENQ;
+        S_ENQ:   if (i_enq_ready) state_r <= S_IDLE;
+        default: state_r <= S_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == S_WRITE) && i_wr_gnt) begin
+      msg_cell_r <= i_pre_cell[0];
+    end
+  end
+
+  // ===========================================================================
+  // Headers
+  // ===========================================================================
+  // Byte 0 of the TLP travels in bits 7:0, so each header dword as drawn in
+  // the base specification is byte-reversed into the cell.
+  function automatic logic [31:0] wire_order(input logic [31:0] dw);
+    return {dw[7:0], dw[15:8], dw[23:16], dw[31:24]};
+  endfunction
+
+  logic [31:0] cpl_dw0;
+  logic [31:0] cpl_dw1;
+  logic [31:0] cpl_dw2;
+  logic [31:0] msg_dw0;
+  logic [31:0] msg_dw1;
+
+  assign cpl_dw0 = {cpl_r.with_data ? FMT_3DW_DATA : FMT_3DW,
+                    TYPE_CPL,
+                    1'b0,                                   // T9
+                    cpl_r.tc,
+                    1'b0,                                   // T8
+                    cpl_r.attr[2],                          // IDO
+                    1'b0,                                   // LN
+                    1'b0,                                   // TH
+                    1'b0,                                   // TD
+                    1'b0,                                   // EP
+                    cpl_r.attr[1:0],                        // RO, NS
+                    2'b00,                                  // AT
+                    cpl_r.with_data ? 10'd1 : 10'd0};
+  assign cpl_dw1 = {cpl_r.cpl_id, cpl_r.status, 1'b0, cpl_r.byte_count};
+  assign cpl_dw2 = {cpl_r.req_id, cpl_r.tag, 1'b0, cpl_r.lower_addr};
+
+  // Msg without data: TC 0, no attributes, Length 0, Tag 0
+  assign msg_dw0 = {FMT_4DW, TYPE_MSG_HI, routing_r, 24'h00_0000};
+  assign msg_dw1 = {cpl_r.req_id, 8'h00, code_r};
+
+  // ===========================================================================
+  // Cell write
+  // ===========================================================================
+  assign o_wr_req  = (state_r == S_WRITE);
+  assign o_wr_pop  = (state_r == S_WRITE) && msg_r;
+  assign o_wr_cell = msg_r ? i_pre_cell[0] : cpl_r.head_cell;
+
+  always_comb begin
+    if (msg_r) begin
+      o_wr_data = {{(CELL_DW - MSG_HDR_DW) * 32{1'b0}},
+                   32'h0000_0000,
+                   32'h0000_0000,
+                   wire_order(msg_dw1),
+                   wire_order(msg_dw0)};
+    end else begin
+      o_wr_data = {{(CELL_DW - CPL_HDR_DW - 1) * 32{1'b0}},
+                   cpl_r.with_data ? cpl_r.data : 32'h0000_0000,
+                   wire_order(cpl_dw2),
+                   wire_order(cpl_dw1),
+                   wire_order(cpl_dw0)};
+    end
+  end
+
+  always_comb begin
+    o_wr_link          = '0;
+    o_wr_link.last     = 1'b1;
+    o_wr_link.dw_count = msg_r ? 4'(MSG_HDR_DW)
+                       : (cpl_r.with_data ? 4'(CPL_HDR_DW + 1) : 4'(CPL_HDR_DW));
+  end
+
+  // ===========================================================================
+  // Enqueue after the write grant
+  // ===========================================================================
+  assign o_enq_valid = (state_r == S_ENQ);
+  assign o_enq_port  = cpl_r.port;
+  assign o_enq_cls   = msg_r ? CLS_P : CLS_CPL;
+
+  always_comb begin
+    o_enq_desc           = '0;
+    o_enq_desc.ro        = ro_r;
+    o_enq_desc.stamp_src = stamp_src_r;
+    if (msg_r) begin
+      o_enq_desc.cell0    = msg_cell_r;
+      o_enq_desc.dwords   = TLP_DW_W'(MSG_HDR_DW);
+      o_enq_desc.ret_src  = SRC_LOCAL;
+      o_enq_desc.ret_cls  = CLS_P;
+      o_enq_desc.ret_data = TLP_DCRED_W'(1);
+    end else begin
+      o_enq_desc.cell0    = cpl_r.head_cell;
+      o_enq_desc.dwords   = cpl_r.with_data ? TLP_DW_W'(CPL_HDR_DW + 1) : TLP_DW_W'(CPL_HDR_DW);
+      o_enq_desc.tx_data  = cpl_r.with_data ? TLP_DCRED_W'(1) : '0;
+      o_enq_desc.ret_src  = cpl_r.ret_src;
+      o_enq_desc.ret_cls  = cpl_r.ret_cls;
+      o_enq_desc.ret_data = cpl_r.ret_data;
+    end
+  end
+
+  // ===========================================================================
+  // Local cells in use
+  // ===========================================================================
+  // Each message holds one cell, taken at its write grant and given back by
+  // the egress departure that names the local writer.
+  logic [NUM_PORTS-1:0] local_ret;
+  logic [RET_W-1:0]     ret_count;
+  logic                 take_cell;
+
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_ret
+    assign local_ret[e] = i_egr_ret_valid[e] && (i_egr_ret_src[e] == SRC_LOCAL);
+  end
+
+  assign ret_count = RET_W'($countones(local_ret));
+  assign take_cell = o_wr_pop && i_wr_gnt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+    end else begin
+      used_r <= used_r + USED_W'(take_cell) - USED_W'(ret_count);
+    end
+  end
+
+  logic unused_ret;
+  assign unused_ret = ^i_egr_ret_data ^ (^i_pre_cell[PREALLOC-1:1]) ^ i_ur_open[0];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  int issued;
+  int answered;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued   <= 0;
+      answered <= 0;
+    end else begin
+      issued   <= issued + $countones(i_ur_valid & o_ur_ready);
+      answered <= answered + $countones(o_flush_ur);
+    end
+  end
+
+  a_cpl_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cpl_valid && !o_cpl_ready |=> i_cpl_valid && $stable(i_cpl));
+  a_cpl_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cpl_valid |-> !$isunknown(i_cpl));
+  a_cpl_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cpl_valid |-> i_cpl.port < PORT_W'(NUM_PORTS));
+  a_msg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_msg_valid && !o_msg_ready |=> i_msg_valid && $stable(i_msg));
+  a_msg_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_msg_valid |-> i_msg.port < PORT_W'(NUM_PORTS));
+  a_one_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(gnt));
+  a_wr_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req && !i_wr_gnt |=> o_wr_req && $stable(o_wr_cell) && $stable(o_wr_data)
+                              && $stable(o_wr_link) && $stable(o_wr_pop));
+  a_gnt_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wr_gnt |-> o_wr_req);
+  a_pop_has_cell : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_pop |-> i_pre_valid);
+  a_enq_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(o_enq_port) && $stable(o_enq_desc)
+                                   && $stable(o_enq_cls));
+  a_enq_after_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(o_enq_valid) |-> $past(o_wr_req && i_wr_gnt));
+  a_local_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    used_r <= USED_W'(LOCAL_CELLS));
+  a_local_ret_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    USED_W'(ret_count) <= used_r);
+  a_ur_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (answered <= issued) && (issued - answered <= 1));
+  a_ur_port_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_ur_valid[0]);
+
+  for (genvar n = 1; n < NUM_PORTS; n++) begin : g_ur_chk
+    a_ur_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ur_valid[n] && !o_ur_ready[n] |=> i_ur_valid[n] && $stable(i_ur[n]));
+    a_ur_requester : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ur_valid[n] |-> i_ur[n].ret_src < SRC_W'(NUM_PORTS) && i_ur[n].ret_src != SRC_W'(n));
+    a_ur_closed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ur_ready[n] |-> i_ur_open[n]);
+  end
+
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_ret_chk
+    a_local_ret_cell : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      local_ret[e] |-> i_egr_ret_data[e] == TLP_DCRED_W'(1));
+  end
+`endif
+
+endmodule
