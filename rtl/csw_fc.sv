@@ -558,8 +558,8 @@ module csw_fc
   // Every credit of a restarted port is back, so no return of the old link
   // reaches the new limits and no growth step is lost
   for (genvar p = 0; p < PORTS; p++) begin : g_restart_chk
-    a_restart_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_restart[p] |-> o_rx_idle[p] && !i_link_up[p]);
+    a_restart_down : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_restart[p] |-> !i_link_up[p]);
     a_restart_no_return : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_restart[p] |-> !i_ing_ret_valid[p] && !(stage_valid_r && (stage_port_r == PORT_W'(p))));
   end

@@ -860,6 +860,8 @@ module csw_top
     !rst_n_core |-> rx_ready == '0);
   a_enable_low_in_core_reset : assert property (@(posedge i_clk)
     !rst_n_core |-> link_enable == '0);
+  a_restart_rx_idle : assert property (@(posedge i_clk) disable iff (!rst_n_core)
+    (fc_restart & ~rx_idle) == '0);
   a_hot_reset_up_down : assert property (@(posedge i_clk)
     up_hot_reset |-> (hot_reset[NUM_PORTS-1:1] == '1) && !rst_n_core);
 `endif

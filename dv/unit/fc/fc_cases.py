@@ -87,7 +87,7 @@ class FcEnv:
         for name in ("i_upd_ack", "i_ing_ret_valid", "i_ing_ret_cls", "i_ing_ret_data",
                      "i_egr_ret_valid", "i_egr_ret_src", "i_egr_ret_cls", "i_egr_ret_data",
                      "i_pfc_valid", "i_pfc_init", "i_pfc_cls", "i_pfc_hdr", "i_pfc_data",
-                     "i_tx_cons_valid", "i_tx_cons_cls", "i_tx_cons_data"):
+                     "i_tx_cons_valid", "i_tx_cons_cls", "i_tx_cons_data", "i_restart"):
             getattr(self.dut, name).value = 0
         self.drive_cr()
 
@@ -139,13 +139,13 @@ class FcEnv:
         self.dut.i_egr_ret_cls.value = cls_word
         self.dut.i_egr_ret_data.value = data_word
 
-    def _transfer(self, index: int, queue: list, src: int, cls: int, data: int, link: int):
+    def _transfer(self, index: int, queue: list, src: int, cls: int, data: int):
         start = self.offered[index].pop(id(queue[0]))
         if start == self.cycle:
             self.ready_at_offer += 1
         self.longest_wait = max(self.longest_wait, self.cycle - start)
         queue.pop(0)
-        if src < PORTS and (link >> src) & (self.link_prev >> src) & 1:
+        if src < PORTS:
             entry = self.returned[(src, cls)]
             entry[0] += 1
             entry[1] += data
@@ -162,11 +162,11 @@ class FcEnv:
             for p, queue in self.ing_q.items():
                 if queue and (ing_ready >> p) & 1:
                     cls, data = queue[0]
-                    self._transfer(p, queue, p, cls, data, link)
+                    self._transfer(p, queue, p, cls, data)
             for e, queue in self.egr_q.items():
                 if queue and (egr_ready >> e) & 1:
                     src, cls, data = queue[0]
-                    self._transfer(PORTS + e, queue, src, cls, data, link)
+                    self._transfer(PORTS + e, queue, src, cls, data)
 
             # UpdateFC sent with the limits of the acknowledge cycle
             requests = int(self.dut.o_upd_req.value)
@@ -204,6 +204,25 @@ class FcEnv:
             self.ret_egr(0, port, cls, 32)
         self.ack_now = self.next_ack
         self.dut.i_upd_ack.value = self.next_ack
+
+    def pending_for(self, port: int) -> bool:
+        return bool(self.ing_q[port]) or any(item[0] == port for queue in self.egr_q.values()
+                                              for item in queue)
+
+    async def restart(self, port: int, limit: int = 200):
+        """Restart a port whose link is down once its returns have been taken
+        and a growth request decided before the link-down has landed, as the
+        flush does; the port then starts again from its initial limits."""
+        await settle(self, 12)
+        for _ in range(limit):
+            if not self.pending_for(port):
+                break
+            await self.step()
+        assert not self.pending_for(port), f"port {port}: returns still pending"
+        self.dut.i_restart.value = 1 << port
+        await self.step()
+        for c in (P, NP, CPL):
+            self.returned[(port, c)] = [0, 0]
 
     async def drain(self, limit: int = 200):
         for _ in range(limit):
@@ -347,23 +366,27 @@ async def test_random_returns_with_backpressure(dut):
     await settle(env, 4)
     random.seed(7)
 
+    down = None
     for cycle in range(3000):
         for p in range(PORTS):
-            if len(env.ing_q[p]) < 3 and random.random() < 0.15:
+            if p != down and len(env.ing_q[p]) < 3 and random.random() < 0.15:
                 env.ret_ing(p, random.choice((P, NP, CPL)), random.randint(0, 256))
             if len(env.egr_q[p]) < 3 and random.random() < 0.3:
-                env.ret_egr(p, random.randint(0, 5), random.choice((P, NP, CPL)), random.randint(0, 32))
+                src = random.choice([q for q in range(6) if q != down])
+                env.ret_egr(p, src, random.choice((P, NP, CPL)), random.randint(0, 32))
         if cycle in (1000, 2000):
-            port = random.randint(1, PORTS - 1)
-            link &= ~(1 << port)
+            down = random.randint(1, PORTS - 1)
+            link &= ~(1 << down)
             dut.i_link_up.value = link
             await env.step()
+            await env.restart(down)
             for c in (P, NP, CPL):
-                env.returned[(port, c)] = [0, 0]
-                env.cr[port][c] = [0, 0]
+                env.cr[down][c] = [0, 0]
+            env.drive_cr()
             await settle(env, random.randint(1, 3))
-            link |= 1 << port
+            link |= 1 << down
             dut.i_link_up.value = link
+            down = None
         await env.step()
     await env.drain(400)
     await ReadOnly()
@@ -442,7 +465,7 @@ async def test_growth_pool_limit(dut):
     assert env.cl(0, P) == INIT[0][P] and env.cl(0, CPL) == INIT[0][CPL], "port 0 grew"
     dut._log.info("pool cells used by growth: %d of %d in %d steps", used, POOL, steps)
 
-    # A link-down gives its steps back, and the others take them
+    # A restart after link-down gives the steps back, and the others take them
     freed = [steps_of(3, c, env.cl(3, c)[0] - env.returned[(3, c)][0]) for c in (P, CPL)]
     await env.step()
     dut.i_link_up.value = ((1 << PORTS) - 1) & ~(1 << 3)
@@ -451,6 +474,7 @@ async def test_growth_pool_limit(dut):
     for c in (P, NP, CPL):
         env.cr[3][c] = [0, 0]
         env.heard[(3, c)] = list(INIT[3][c])
+    await env.restart(3)
     await settle(env, 3000)
     await ReadOnly()
     grown = {(p, c): steps_of(p, c, env.cl(p, c)[0] - env.returned[(p, c)][0]) for p, c in GROWABLE}
@@ -484,8 +508,9 @@ async def test_growth_with_link_flaps(dut):
         env.in_flight = [item for item in env.in_flight if item[1][0] != port]
         queue = env.egr_q[0]
         env.egr_q[0] = queue[:1] + [item for item in queue[1:] if item[0] != port]
-        # Down long enough for a return already offered to be taken and dropped
+        # Down long enough for a return already offered to be taken
         await settle(env, random.randint(12, 16))
+        await env.restart(port)
         link |= 1 << port
         dut.i_link_up.value = link
         env.spenders |= {(port, P), (port, CPL)}
@@ -696,6 +721,7 @@ async def test_first_update_after_link_up(dut):
         dut.i_link_up.value = 0
         env.cr[port][cls] = [0, 0]
         await settle(env, 3)
+        await env.restart(port)
         dut.i_link_up.value = 1 << port
         await settle(env, offset)
         distance = await return_to_request(env, port, cls)
