@@ -731,3 +731,99 @@ async def test_first_update_after_link_up(dut):
         assert env.cl(port, cls)[0] == INIT[port][cls][0] + 1
         await acknowledge(env, port, cls)
     dut._log.info("return to UpdateFC request: %d cycles", steady)
+
+
+# -----------------------------------------------------------------------------
+# Receive idle and restart
+# -----------------------------------------------------------------------------
+def rx_idle(env: FcEnv, port: int) -> int:
+    return (int(env.dut.o_rx_idle.value) >> port) & 1
+
+
+@cocotb.test()
+async def test_rx_idle_and_restart(dut):
+    """A port is idle when every TLP counted by its ingress has been returned,
+    returns in flight and a receipt in the last cycle of the link included.
+    Limits keep counting while the link is down, and a restart loads them."""
+    env = FcEnv(dut)
+    await env.start()
+    port = 2
+    dut.i_link_up.value = 1 << port
+    await settle(env, 4)
+    await ReadOnly()
+    assert all(rx_idle(env, p) for p in range(PORTS)), "busy after reset"
+
+    # One TLP of each class, one per cycle, as the ingress counts them
+    for cls in (P, NP, CPL):
+        env.cr[port][cls][0] += 1
+        env.cr[port][cls][1] += 1
+        await env.step()
+    await settle(env, 2)
+    await ReadOnly()
+    assert not rx_idle(env, port), "idle with three TLPs held"
+
+    # Returned from both sides; idle only once the last one is added
+    await env.step()
+    env.ret_ing(port, P, 1)
+    env.ret_egr(0, port, NP, 1)
+    await env.drain()
+    await ReadOnly()
+    assert not rx_idle(env, port), "idle with a completion held"
+    assert env.cl(port, P) == (INIT[port][P][0] + 1, INIT[port][P][1] + 1)
+    assert env.cl(port, NP) == (INIT[port][NP][0] + 1, INIT[port][NP][1] + 1)
+
+    # A receipt in the last cycle of the link, then the ingress clears its
+    # counts at the end of the cycle in which link-up falls
+    await env.step()
+    env.cr[port][NP][0] += 1
+    env.cr[port][NP][1] += 1
+    await env.step()
+    dut.i_link_up.value = 0
+    for c in (P, NP, CPL):
+        env.cr[port][c] = [0, 0]
+    await settle(env, 4)
+    await ReadOnly()
+    assert not rx_idle(env, port), "idle with two TLPs of the old link held"
+
+    # Returns while the link is down still count
+    await env.step()
+    env.ret_egr(1, port, CPL, 1)
+    await env.drain()
+    await ReadOnly()
+    assert not rx_idle(env, port), "the last receipt of the link was missed"
+    await env.step()
+    env.ret_egr(3, port, NP, 1)
+    for _ in range(20):
+        await env.step()
+        await ReadOnly()
+        if rx_idle(env, port):
+            break
+        assert env.pending() or int(dut.o_egr_ret_ready.value), "idle before the return was added"
+    assert rx_idle(env, port), "not idle after every return"
+    assert env.cl(port, NP) == (INIT[port][NP][0] + 2, INIT[port][NP][1] + 2)
+    assert env.cl(port, CPL) == (INIT[port][CPL][0] + 1, INIT[port][CPL][1] + 1)
+
+    # Restart: initial limits, partner credits cleared
+    await env.step()
+    dut.i_restart.value = 1 << port
+    await env.step()
+    await ReadOnly()
+    for c in (P, NP, CPL):
+        assert env.cl(port, c) == INIT[port][c], f"class {c} not restarted"
+        assert env.avail(port, c) == (0, 0, 0, 0)
+    assert rx_idle(env, port)
+
+    # The new link counts from zero
+    await env.step()
+    dut.i_link_up.value = 1 << port
+    await settle(env, 2)
+    env.cr[port][P] = [1, 4]
+    await settle(env, 3)
+    await ReadOnly()
+    assert not rx_idle(env, port)
+    await env.step()
+    env.ret_ing(port, P, 4)
+    await env.drain()
+    await ReadOnly()
+    assert rx_idle(env, port)
+    assert env.cl(port, P) == (INIT[port][P][0] + 1, INIT[port][P][1] + 4)
