@@ -149,7 +149,7 @@ module csw_err_writer
   always_ff @(posedge i_clk) begin
     if (accept) begin
       msg_r       <= gnt[REQ_MSG];
-      stamp_src_r <= gnt[0] ? SRC_LOCAL : SRC_W'(ur_port);
+      stamp_src_r <= (gnt[0] || gnt[REQ_MSG]) ? SRC_LOCAL : SRC_W'(ur_port);
       ro_r        <= gnt[0] && i_cpl.attr[1];
       routing_r   <= i_msg.routing;
       code_r      <= i_msg.code;
