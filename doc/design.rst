@@ -576,11 +576,11 @@ is taken within 11 cycles of being offered. Two egress ports that finish TLPs
 of one source and class in the same cycle are both held and both counted, so
 no return is ever dropped. The whole switch returns at most one TLP per
 cycle, which is well above the rate the credit windows allow (together about
-0.5 headers per cycle over a 300-cycle loop). A return counts only when the
-link of its port is up in the pick cycle and in the transfer cycle. Returns to
-the local writer (source 5) are taken and dropped. An assertion checks, per
-port and class, that the credits accepted at the handshakes equal the credits
-added to the limits.
+0.5 headers per cycle over a 300-cycle loop). A return counts whatever the
+state of its port's link, because the limits of a port are reloaded only by
+its restart (section 5.1). Returns to the local writer (source 5) are taken
+and dropped. An assertion checks, per port and class, that the credits
+accepted at the handshakes equal the credits added to the limits.
 
 Growth is decided from what the partner can have heard of. After each
 judgement of a class, the limit of its next acknowledged UpdateFC is taken as
@@ -604,12 +604,14 @@ Cap                        160 cells, 9 headers and 288 data credits (157
                            cells)
 Pool                       11 steps, each counted as 18 cells (the most one
                            step reserves), 198 of the 209 cells
-Release                    Steps return to the pool at link-down
+Release                    Steps return to the pool at the port's restart
 ========================== ===================================================
 
 A growth step is taken from the pool when it is decided and reaches the limit
-through the return adder within a few cycles. The pool is recounted once per
-pass over the classes, so a link-down frees its steps at the end of that pass.
+through the return adder within a few cycles. A step decided before a
+link-down still reaches the limit, and no step is decided while the link is
+down. The pool is recounted once per pass over the classes, so a restart frees
+its steps at the end of that pass.
 Port 0 does not grow. Its windows are sized for the targets, and its cap of
 300 cells would allow at most one posted step. The non-posted class never
 grows. A class that goes idle keeps its credits.
@@ -650,6 +652,37 @@ launches and one class is updated per cycle. An UpdateFC is reduced by the
 consumed count from registers, and a launch of the same class in the same
 cycle is taken off through the consumption subtractor, so no adder follows
 another behind the egress decision.
+
+5.1 Receive Idle and Restart
+----------------------------
+
+A port's receive state is restarted only by ``i_restart``, which the flush
+pulses when everything received on the old link has left the store. The
+restart loads the initial limits and clears the growth steps and the partner
+credits. No UpdateFC is requested while the link is down. Partner credits are also
+cleared when ``link_up`` falls, as before, because the egress stops launching
+then. The ingress clears its own received counts while its link is down.
+
+``o_rx_idle`` of a port is high when every TLP received on the port has been
+returned. A counter per port (6 bits, enough for the 50 headers of port 0)
+counts TLPs received and not yet returned. The ingress raises one header
+count per TLP and at most one per cycle, so a change of bit 0 of any class's
+received count is one receipt. The ingress clears its counts at the end of
+the cycle in which ``link_up`` falls, so a change counts only when the link
+was up in the cycle before. This also counts a TLP taken in the last cycle of
+the link. Every return, from an ingress drop or an egress departure, gives
+back one header and lowers the counter when it reaches the adder. A return
+held at a returner, one in the adder stage, and a growth step on its way to
+the port's limits keep ``o_rx_idle`` low.
+
+Because every credit of the port is back before its restart, the limits equal
+the initial window plus the growth steps at that moment, so reloading them
+loses nothing that a partner holds, and no return of the old link reaches the
+new limits. Assertions check that a restart comes only while the link is
+down, with no return or growth request of the port in flight, and that the
+limits hold their initial values after it. ``csw_top`` checks that
+``o_rx_idle`` is high at every restart. The unit adds 5 counters, 15 bits of
+received counts and the compare, about 150 cells.
 
 6. Egress
 =========
@@ -793,17 +826,129 @@ return (non-posted, data credits of the request).
 8. Local Writer and Link Enables
 ================================
 
-``csw_err`` writes completions into the request's cell (3 header dwords and
-one data dword for a configuration read) and enqueues them. It drives each
-port's ``link_enable``, low in reset and high from the first cycle after it.
+``csw_err`` contains the local writer (``csw_err_writer``), the flush
+sequencer with the link enables (``csw_err_flush``) and the error reporting
+(``csw_err_report``).
+
+8.1 Local Writer
+----------------
+
+The writer serves one TLP at a time from three kinds of request, chosen by a
+round robin over six slots: the configuration completion, the flush UR of
+each of ports 1 to 4, and the ERR_ message. A chosen request is captured in
+one job register, its cell is written through the store's local write slot,
+and the TLP is enqueued after the write has been granted. The kinds are
+listed in the following table.
+
+=================== ============= ========== ========= ============= ==========
+Request             Cell          List       stamp_src ret_src       ret_cls
+=================== ============= ========== ========= ============= ==========
+Configuration cpl   request head  completion 5         requester     non-posted
+Flush UR of port n  request head  completion n         requester     non-posted
+ERR_ message        new local     posted     5         5             posted
+=================== ============= ========== ========= ============= ==========
+
+A configuration completion carries ``ro`` from the request's Relaxed
+Ordering bit, and a flush UR has ``ro`` 0, so it is never eligible ahead of
+its stamp. The flush UR is a 3-dword completion without data, with the
+Completer ID of bridge n, status UR, byte count 0, lower address 0, and the
+Requester ID, Tag, TC and attributes of the request. A message is a 4-dword
+Msg without data (TC 0, attributes 0, Tag 0) with the routing, code and
+Requester ID given by ``csw_err_report``, written into the first cell of the
+writer's preallocation with ``o_wr_pop``. Its descriptor returns one cell to
+source 5.
+
+At most 8 local cells are in use, which is the local writer's floor in the
+store. A counter rises at each message write grant and falls by the number of
+egress departures that name source 5 in a cycle. A message is not taken while
+the counter is at 8 or the preallocation is not valid, and other requests
+keep being served meanwhile. A flush UR of port n is not taken until the flush
+has seen ingress n idle (section 8.2), and ``i_flush_ur`` of the reporting
+unit pulses when it is enqueued. Assertions check that each UR handed over is
+enqueued exactly once, in the order taken, and that the local cells never
+exceed 8.
+
+8.2 Flush Sequencing and Link Enables
+-------------------------------------
+
+Each of ports 1 to 4 is either up or flushing. The sequence of one port is
+given in the following table.
+
+======= ============================================= =========================
+State   Leaves when                                   Outputs
+======= ============================================= =========================
+UP      ``link_up`` falls, or Link Disable is set      ``link_enable`` high
+        while ``link_up`` was high                    unless Link Disable
+FLUSH   every end condition holds in one cycle        ``o_flush`` high,
+                                                      ``link_enable`` low
+======= ============================================= =========================
+
+The end conditions of port n are the following:
+
+* ``link_up`` of port n is low (a disabled link can stay up for a while and
+  its ingress keeps receiving until it falls).
+* Ingress n has been seen idle at least once while the link was down.
+* No ingress holds a TLP whose routing saw port n up (``i_ing_route_up``).
+* Port n's lists are empty and egress n is idle.
+* No UR of port n is offered or held by the writer, and the writer is not
+  enqueuing to port n.
+* Every TLP received from port n has left the store (``i_rx_idle``).
+
+In the cycle after the end conditions hold, ``o_fc_restart`` pulses and the
+port is up again. ``link_enable`` rises one cycle later, so the link layer
+reads the initial limits when it starts InitFC. Ingress n is idle once it has
+decided every TLP received before the link fell, so every posted TLP it
+enqueued from the old link is in the queue before any flush UR of port n is
+stamped. Port 0 is never flushed, because its link-down resets the core, and
+its ``link_enable`` is high from the first cycle after reset. Every
+``link_enable`` is low while the core is in reset, gated directly by the
+reset, so it is low in the first cycle of a core reset as well.
+
+8.3 Pipeline Occupancy of the Ingress
+-------------------------------------
+
+Each ingress reports ``o_busy`` while its beat register holds a beat, a TLP is
+open, a slot holds a TLP between parse and decision, or its output stage has
+work left. ``o_route_up[j]`` is high while some TLP in the pipeline took its
+routing snapshot with port j up. Each of the three slots keeps the link-up
+vector sampled at the parse, cleared when the slot is decided, and the output
+stage names the one port it still enqueues to. A header not yet parsed has
+taken no snapshot, and when it is parsed it sees the current link state. The
+occupancy costs 15 flops per ingress.
 
 9. Resets
 =========
 
-There is one clock domain and one reset. Every control flop is reset; RAM
-contents and data registers are not, and nothing reads them before writing.
-The behaviour seen at the ports is given in the interface specification,
-section 5.
+There is one clock domain. ``i_rst_n`` is the block reset, and ``csw_rst``
+derives the core reset from it and from the upstream link. Every control flop
+is reset. RAM contents and data registers are not, and nothing reads them
+before writing. The behaviour seen at the ports is given in the interface
+specification, section 5. The reset domains are listed in the following
+table.
+
+================== ======================================== =====================
+Reset              Asserted                                 Resets
+================== ======================================== =====================
+``i_rst_n``        by the system                            everything, sticky
+                                                            registers included
+core reset         with ``i_rst_n``, and for 8 cycles from   every unit except the
+                   the cycle after ``link_up`` of port 0     sticky registers
+                   falls
+================== ======================================== =====================
+
+The sticky registers are the Link Control 2 fields in ``csw_cfg`` and the
+error counters in ``csw_err_report``, which take ``i_rst_n`` as their reset.
+``csw_rst`` registers the fall of port 0's ``link_up`` and holds a flop for 8
+cycles, so the core reset is ``i_rst_n`` gated by that flop and no input
+reaches the reset tree in the cycle it changes. While the hold flop is high,
+``hot_reset`` of ports 1 to 4 is high. Every ``link_enable`` is low in the
+core reset, so every link restarts from InitFC. ``csw_top`` drives
+``hot_reset[k]`` from the Secondary Bus Reset of bridge k, the upstream
+bridge's Secondary Bus Reset, and the hold flop.
+
+Every ingress drives ``rx_ready`` from a register gated by the core reset and
+its port's ``link_up``, so no port accepts a beat while the logic behind it is
+in reset or its link is down. ``csw_top`` asserts this in every cycle.
 
 10. Area and Timing
 ===================

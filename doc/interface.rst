@@ -225,47 +225,93 @@ data and zero otherwise. No credit is ever overdrawn.
 5. Link Enable, Reset and Link-Down
 ===================================
 
-5.1 Block reset
----------------
+5.1 Resets
+----------
 
 While ``i_rst_n`` is low every port drives ``link_enable``, ``rx_ready``,
 ``tx_valid``, ``updfc_req`` and ``hot_reset`` low, and the core discards all
-queued TLPs and all credit state. ``link_enable`` rises in the first cycle
-after reset, so the link layer restarts from InitFC. A reset of the core with
-the links up therefore takes every link down through ``link_enable``, and the
-link layer must drop ``link_up``. The core accepts nothing until the link layer
-raises ``link_up`` again. Configuration registers return to their reset values.
+queued TLPs and all credit state. Every register returns to its reset value,
+the sticky ones included. ``link_enable`` rises in the first cycle after
+reset, so the link layer restarts from InitFC. A reset of the core with the
+links up therefore takes every link down through ``link_enable``, and the
+link layer must drop ``link_up``. The core accepts nothing until the link
+layer raises ``link_up`` again.
+
+When ``link_up`` of port 0 falls, the core is reset for 8 cycles, starting in
+the cycle after the fall, while the sticky registers keep their values. The
+sticky registers are Target Link Speed, Enter Compliance and Hardware
+Autonomous Speed Disable in Link Control 2, and the four error counters of
+every bridge. In those 8 cycles ``hot_reset`` of ports 1 to 4 is high, every
+``link_enable`` is low, every ``rx_ready`` and ``tx_valid`` is low, and every
+queued TLP is discarded without a UR completion or a count. Afterwards every
+port behaves as after a block reset. The effects are listed in the following
+table.
+
+========================= ======================= ===========================
+Item                      ``i_rst_n`` low         Port 0 link-down
+========================= ======================= ===========================
+Core reset                while low               8 cycles from the next cycle
+Sticky registers          reset                   kept
+Other registers, credits  reset                   reset
+``hot_reset`` ports 1-4   low                     high for the 8 cycles
+``link_enable``           low                     low for the 8 cycles
+``rx_ready``              low                     low for the 8 cycles
+========================= ======================= ===========================
 
 A beat offered in the first cycle after ``link_up`` rises is accepted.
+``hot_reset`` of port k is also high while the Secondary Bus Reset bit of
+downstream bridge k or of the upstream bridge is set.
 
-5.2 Link-down
--------------
+5.2 Link-Down of Ports 1 to 4
+-----------------------------
 
 While ``link_enable`` is low the link layer stays in DL_Inactive and discards
 its transmit and receive state. ``link_up`` may rise only while
-``link_enable`` is high. When ``link_up`` falls on port n, the core abandons
-any partial TLP on that port's receive stream and clears its partner credits.
-Every TLP already launched on port n's transmit stream is dropped, including
-the one in mid-transmission, and its cells and credits are returned. A
-non-posted request dropped this way gets no UR completion until the flush is
-built.
+``link_enable`` is high. When ``link_up`` of port n falls, the core abandons
+any partial TLP on that port's receive stream, clears its partner credits,
+and flushes the port. ``link_enable`` of port n is low from the cycle after
+the fall until the flush has ended.
 
-The link-down flush of the containment unit is not built yet. Until it is,
-TLPs queued for a port whose link is down stay queued and are transmitted when
-the link returns, and the credit windows of the port restart at InitFC while
-TLPs of the old link may still be stored. Both are listed in the known issues.
-The flush will follow these rules:
+During the flush every TLP queued for port n, and every TLP enqueued for it
+until the flush ends, leaves its list in order, subject to the ordering rules
+between lists, and nothing is transmitted. Every TLP launched
+on port n up to the cycle in which the link fell, including the one in
+mid-transmission, is handled the same way. The outcomes are listed in the
+following table.
 
-* Queued posted TLPs for port n are dropped and counted, each queued
-  non-posted request is answered with one UR completion, and queued
-  completions are dropped and counted.
-* The flush keeps running while the link is down, so a TLP routed to port n
-  before the link fell and enqueued after it is flushed too.
-* ``link_enable`` of port n stays low until every TLP whose routing saw port n
-  up has been enqueued and flushed or dropped, and every TLP received from
-  port n has left the store. Only then are the port's credit counters cleared
-  and its initial limits loaded, so no credit of the old link is returned to
-  the new one.
+============ ============================================ ==================
+Class        Outcome                                      Counted in
+============ ============================================ ==================
+Posted       dropped, credits returned to its source      flush_drop of n
+Completion   dropped, credits returned to its source      flush_drop of n
+Non-posted   answered with one UR completion              flush_ur of n
+============ ============================================ ==================
+
+The UR completion of a request flushed from port n is sent to the port the
+request came from. Its Completer ID is bridge n's ID, its status UR, its byte
+count and lower address 0, it carries no data, and its Requester ID, Tag, TC
+and attributes are those of the request. It is ordered as a completion from
+port n: it does not pass a posted TLP that port n's ingress enqueued for the
+same port before it, and it sets no Relaxed Ordering. No UR completion of the
+flush is made before port n's ingress has decided every TLP received before
+the link fell. When the completion leaves, the request's non-posted credits
+are returned to its source.
+
+The flush ends in the first cycle in which all of these hold: ``link_up`` of
+port n is low, no TLP whose routing saw port n up is still in any ingress,
+port n's lists are empty and its egress idle, every UR completion of the flush
+is enqueued, and every TLP received from port n has left the core. In the
+next cycle the port's receive credit counters and window growth are cleared
+and its initial limits loaded, and ``link_enable`` rises one cycle after
+that. No credit of the old link therefore reaches the new one, and a TLP
+queued before the link fell is never sent to the new link partner.
+
+Link Disable (Link Control bit 4 of downstream bridge n) holds ``link_enable``
+of port n low while it is set. Setting it while ``link_up`` is high flushes
+the port as a link-down does, and the flush ends only once ``link_up`` has
+fallen. Setting it while the link is down does not flush. ``link_enable``
+rises again in the cycle after Link Disable is cleared, if no flush is
+running.
 
 6. Routing
 ==========

@@ -119,8 +119,8 @@ module csw_err_flush
           end
         endcase
 
-        // High one cycle after the restart pulse at the earliest
-        enable_r <= (state_r == S_UP) && !fall && !restart_r && !i_link_disable[n];
+        // High in the cycle after the restart pulse at the earliest
+        enable_r <= (state_r == S_UP) && !fall && !i_link_disable[n];
       end
     end
 
