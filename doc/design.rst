@@ -835,18 +835,18 @@ sequencer with the link enables (``csw_err_flush``) and the error reporting
 
 The writer serves one TLP at a time from three kinds of request, chosen by a
 round robin over six slots: the configuration completion, the flush UR of
-each of ports 1 to 4, and the ERR_ message. A chosen request is captured in
+each of ports 1 to 4, and the ``ERR_`` message. A chosen request is captured in
 one job register, its cell is written through the store's local write slot,
 and the TLP is enqueued after the write has been granted. The kinds are
 listed in the following table.
 
-=================== ============= ========== ========= ============= ==========
-Request             Cell          List       stamp_src ret_src       ret_cls
-=================== ============= ========== ========= ============= ==========
-Configuration cpl   request head  completion 5         requester     non-posted
-Flush UR of port n  request head  completion n         requester     non-posted
-ERR_ message        new local     posted     5         5             posted
-=================== ============= ========== ========= ============= ==========
+======================= ============= ========== ========= ========= ==========
+Request                 Cell          List       stamp_src ret_src   ret_cls
+======================= ============= ========== ========= ========= ==========
+Configuration cpl       request head  completion 5         requester non-posted
+Flush UR of port n      request head  completion n         requester non-posted
+``ERR_`` message        new local     posted     5         5         posted
+======================= ============= ========== ========= ========= ==========
 
 A configuration completion carries ``ro`` from the request's Relaxed
 Ordering bit, and a flush UR has ``ro`` 0, so it is never eligible ahead of
@@ -874,14 +874,14 @@ exceed 8.
 Each of ports 1 to 4 is either up or flushing. The sequence of one port is
 given in the following table.
 
-======= ============================================= =========================
-State   Leaves when                                   Outputs
-======= ============================================= =========================
-UP      ``link_up`` falls, or Link Disable is set      ``link_enable`` high
-        while ``link_up`` was high                    unless Link Disable
-FLUSH   every end condition holds in one cycle        ``o_flush`` high,
-                                                      ``link_enable`` low
-======= ============================================= =========================
+======= ============================================ ==========================
+State   Leaves when                                  Outputs
+======= ============================================ ==========================
+UP      ``link_up`` falls, or Link Disable is set    ``link_enable`` high
+        while ``link_up`` was high                   unless Link Disable
+FLUSH   every end condition holds in one cycle       ``o_flush`` high,
+                                                     ``link_enable`` low
+======= ============================================ ==========================
 
 The end conditions of port n are the following:
 
