@@ -681,8 +681,8 @@ loses nothing that a partner holds, and no return of the old link reaches the
 new limits. Assertions check that a restart comes only while the link is
 down, with no return or growth request of the port in flight, and that the
 limits hold their initial values after it. ``csw_top`` checks that
-``o_rx_idle`` is high at every restart. The unit adds 5 counters, 15 bits of
-received counts and the compare, about 150 cells.
+``o_rx_idle`` is high at every restart. The counters, the 15 flops of
+received bits and the compares add about 260 cells to the unit.
 
 6. Egress
 =========
@@ -914,7 +914,7 @@ routing snapshot with port j up. Each of the three slots keeps the link-up
 vector sampled at the parse, cleared when the slot is decided, and the output
 stage names the one port it still enqueues to. A header not yet parsed has
 taken no snapshot, and when it is parsed it sees the current link state. The
-occupancy costs 15 flops per ingress.
+occupancy costs 15 flops and about 75 cells per ingress.
 
 9. Resets
 =========
