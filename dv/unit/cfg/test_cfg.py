@@ -23,5 +23,6 @@ def test_cfg(intx_en):
 
 
 def test_err():
-    failures = run_unit("err", "csw_err", ["csw_pkg.sv", "csw_err_report.sv", "csw_err.sv"], "err_cases", CASE_DIR)
+    files = ["csw_pkg.sv", "csw_err_report.sv", "csw_err_writer.sv", "csw_err_flush.sv", "csw_err.sv"]
+    failures = run_unit("err", "csw_err", files, "err_cases", CASE_DIR)
     assert not failures, "\n".join(failures)
