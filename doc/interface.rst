@@ -851,7 +851,10 @@ Status register on port k. Parity Error Response is Command bit 6 on port 0
 and Bridge Control bit 0 on port k. SERR# Enable is Command bit 8 of the
 detecting bridge, and the reporting enables are its Device Control bits 0 to 3.
 An unsupported non-posted request and an unexpected completion are advisory
-non-fatal errors, so they are reported with ERR_COR. When an error sends
+non-fatal errors, so they are reported with ERR_COR. A configuration request
+that the configuration space answers with UR (an absent function of the
+upstream bridge, or an absent device or function on the internal bus) is an
+unsupported non-posted request of port 0. When an error sends
 ERR_NONFATAL or ERR_FATAL while the bridge's SERR# Enable is set, the bridge's
 Status Signaled System Error (14) is set with the Device Status bits, also when
 the message merges with one already pending (section 10.2).

@@ -30,6 +30,7 @@ module csw_cfg
   output bridge_cfg_t [NUM_PORTS-1:0]            o_bridge_cfg,
   output logic [NUM_PORTS-1:0]                   o_hot_reset,
   output logic                                   o_up_sec_reset,
+  output logic                                   o_ur_evt,
 
   // Error controls, status and counters
   output bridge_err_cfg_t [NUM_PORTS-1:0]        o_err_cfg,
@@ -250,6 +251,7 @@ module csw_cfg
   end
 
   assign o_cpl_valid = (state_r == S_CPL);
+  assign o_ur_evt    = o_cpl_valid && i_cpl_ready && ur_r;
 
   // ===========================================================================
   // Error controls

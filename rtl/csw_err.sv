@@ -44,6 +44,7 @@ module csw_err
   input  logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0]  i_egr_ret_data,
 
   input  ing_evt_t [NUM_PORTS-1:0]               i_ing_evt,
+  input  logic                                   i_cfg_ur,
   input  logic [CELL_W:0]                        i_free_count,
   input  logic [NUM_PORTS-1:0]                   i_link_up,
   output logic [NUM_PORTS-1:0]                   o_link_enable,
@@ -146,11 +147,33 @@ module csw_err
   // ===========================================================================
   // Error reporting
   // ===========================================================================
+  // A UR answered by the configuration space counts as a UR of port 0. It
+  // waits for a cycle without an ingress 0 event, so each port's events stay
+  // one-hot; requests are at least three cycles apart, so one flag is enough.
+  logic                         cfg_ur_pend_r;
+  logic                         cfg_ur_take;
+  ing_evt_t [NUM_PORTS-1:0]     report_evt;
+
+  assign cfg_ur_take = (i_cfg_ur || cfg_ur_pend_r) && (i_ing_evt[0] == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_ur_pend_r <= 1'b0;
+    end else begin
+      cfg_ur_pend_r <= (i_cfg_ur || cfg_ur_pend_r) && !cfg_ur_take;
+    end
+  end
+
+  always_comb begin
+    report_evt          = i_ing_evt;
+    report_evt[0].ur_np = i_ing_evt[0].ur_np || cfg_ur_take;
+  end
+
   csw_err_report u_report (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_sticky_rst_n (i_sticky_rst_n),
-    .i_ing_evt      (i_ing_evt),
+    .i_ing_evt      (report_evt),
     .i_drop_valid   (i_drop_valid),
     .i_drop_cls     (i_drop_cls),
     .i_flush_ur     (flush_ur),
@@ -182,6 +205,8 @@ module csw_err
     !o_disc_valid);
   a_link_enable_reset : assert property (@(posedge i_clk)
     !i_rst_n |-> o_link_enable == '0);
+  a_cfg_ur_spaced : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cfg_ur |-> !cfg_ur_pend_r);
 `endif
 
 endmodule

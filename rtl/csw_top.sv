@@ -454,6 +454,7 @@ module csw_top
   logic                                            rst_n_core;
   logic                                            up_hot_reset;
   logic                                            up_sec_reset;
+  logic                                            cfg_ur;
   logic [NUM_PORTS-1:0]                            sec_reset;
 
   // ===========================================================================
@@ -789,6 +790,7 @@ module csw_top
     .o_bridge_cfg   (bridge_cfg),
     .o_hot_reset    (sec_reset),
     .o_up_sec_reset (up_sec_reset),
+    .o_ur_evt       (cfg_ur),
     .o_err_cfg      (err_cfg),
     .i_err_set      (err_set),
     .i_err_cnt      (err_cnt)
@@ -826,6 +828,7 @@ module csw_top
     .i_egr_ret_src   (egr_ret_src),
     .i_egr_ret_data  (egr_ret_data),
     .i_ing_evt       (ing_evt),
+    .i_cfg_ur        (cfg_ur),
     .i_free_count    (free_count),
     .i_link_up       (link_up),
     .o_link_enable   (link_enable),

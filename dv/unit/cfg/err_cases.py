@@ -51,7 +51,7 @@ async def test_write_then_enqueue(dut):
                  "i_enq_ready", "i_egr_ret_valid", "i_egr_ret_src", "i_egr_ret_data",
                  "i_ing_evt", "i_free_count", "i_link_up", "i_sticky_rst_n", "i_ur_valid",
                  "i_ur", "i_drop_valid", "i_drop_cls", "i_egr_idle", "i_port_empty",
-                 "i_ing_busy", "i_ing_route_up", "i_rx_idle", "i_err_cfg"):
+                 "i_ing_busy", "i_ing_route_up", "i_rx_idle", "i_err_cfg", "i_cfg_ur"):
         getattr(dut, name).value = 0
     await RisingEdge(dut.i_clk)
     await ReadOnly()
