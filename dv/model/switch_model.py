@@ -10,6 +10,7 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType, CplStatus
 from cocotbext.pcie.core.utils import PcieId
 
 from .bridge_regs import BridgeRegs
+from .errors import ERR_CODES, ErrorModel
 from .tlp_fields import (
     CLS_P, CLS_NP, CLS_CPL, CLS_NAMES, HDR_MOD, DATA_MOD,
     MSG_RT_RC, MSG_RT_ADDR, MSG_RT_ID, MSG_RT_LOCAL,
@@ -110,6 +111,7 @@ class SwitchModel:
         self.nonposted = {}
         self.history = []
         self.counters = {reason: [0] * NUM_PORTS for reason in COUNTER_REASONS}
+        self.errors = ErrorModel(self)
 
     def link_down(self, port):
         self.link[port] = False
@@ -165,6 +167,7 @@ class SwitchModel:
 
     def _log(self, port, tlp, outcome):
         self.history.append((port, outcome))
+        self._error_events(port, tlp, outcome)
         text = f"model rx port {port}: {summary(tlp)} -> {outcome.action}"
         if outcome.egress is not None:
             text += f" port {outcome.egress}"
@@ -209,7 +212,8 @@ class SwitchModel:
         """An expected TLP has left the switch, its credits go home."""
         self.pending[expect.egress].remove(expect)
         self.departed[expect.egress].append(expect)
-        self._release(expect.credit)
+        if expect.credit is not None:
+            self._release(expect.credit)
         self.nonposted.pop(expect.number, None)
 
     def check_credits(self, port, limits):
@@ -422,6 +426,8 @@ class SwitchModel:
 
     def _route_message(self, port, hdr, tlp, seq, credit):
         route = hdr.msg_route
+        if route == MSG_RT_RC and port != UPSTREAM and hdr.msg_code in ERR_CODES:
+            return self._error_message(port, hdr, tlp, seq, credit)
         if route == MSG_RT_RC and port != UPSTREAM and hdr.msg_code != MSG_PM_PME:
             return self._forward(port, hdr, tlp, seq, credit, UPSTREAM)
         if route == MSG_RT_ADDR:
@@ -504,14 +510,30 @@ class SwitchModel:
 
         if hdr.has_data:
             bridge.write(hdr.register, int.from_bytes(hdr.payload[:4], "little"), hdr.first_be)
+            self.errors.write(index, hdr.register, int.from_bytes(hdr.payload[:4], "little"), hdr.first_be)
             cpl = self._completion(hdr, completer, CplStatus.SC)
             care = None
         else:
             value, mask = bridge.read(hdr.register)
+            value, mask = self.errors.read(index, hdr.register, value, mask)
             cpl = self._completion(hdr, completer, CplStatus.SC, struct.pack("<L", value))
             care = b"\xff" * 12 + struct.pack("<L", mask)
         expect = self._add(port, port, seq, CLS_CPL, hdr.ro, bytes(cpl.pack()), care, "config", credit, tlp)
         return Outcome("local", port, f"bridge {index} register {hdr.register:#x}", expect)
+
+    # -------------------------------------------------------------------------
+    # Error reporting
+    # -------------------------------------------------------------------------
+    def _error_events(self, port, tlp, outcome):
+        self.errors.observe(port, tlp, outcome)
+
+    def _error_message(self, port, hdr, tlp, seq, credit):
+        """ERR_ message from a downstream port, forwarded under the SERR# enables."""
+        forward, why = self.errors.received(port, hdr.msg_code)
+        if forward:
+            return self._forward(port, hdr, tlp, seq, credit, UPSTREAM)
+        self._release(credit)
+        return Outcome("drop", reason=f"err_discarded: {why}")
 
     # -------------------------------------------------------------------------
     # Queries

@@ -9,7 +9,12 @@ from model import tlp_build as build
 from model.harness import (
     bring_up, check_credits, expect_outcome, inject, prove_port, settle, sync_limits,
 )
+from model.errors import DEV_COR, DEV_FATAL, DEV_NONFATAL, DEV_UR, ST_DET_PARITY, ST_MASTER_PARITY
 from model.tlp_fields import decode
+from test_err_report import (
+    REG_CNT_MALFORM, REG_CNT_UNSUPP, check_status, clear_status, error_bench, model_status, raise_event,
+    read_register, set_bridge_control, set_command,
+)
 
 # -----------------------------------------------------------------------------
 # Malformed cases
@@ -301,4 +306,118 @@ async def test_poisoned_and_digest_forwarded(dut):
     await settle(env)
     check_credits(env)
     assert env.model.counters["poisoned"][0] == 1 and env.model.counters["poisoned"][3] == 1
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Every port
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_errors_every_port(dut):
+    """UR, unroutable posted and completion, malformed and overflow from each of the five ports."""
+    env = await error_bench(dut)
+    for port in range(5):
+        completer = PcieId(build.UP_BUS, 0, 0) if port == 0 else PcieId(build.INTERNAL_BUS, port - 1, 0)
+        requester = build.RC_ID if port == 0 else build.endpoint_id(port)
+        address = 0x9000_0000 if port == 0 else 0x8600_0000
+        await expect_ur(env, port, build.mem_read(address, 32, requester, tag=0x10 + port, tc=port % 8),
+                        completer, f"port {port} unclaimed read")
+        await expect_ur(env, port, build.io_read(0x6000, requester, tag=0x18 + port),
+                        completer, f"port {port} unclaimed I/O read")
+        for event in ("ur_posted", "cpl_drop", "malformed", "overflow"):
+            await raise_event(env, port, event)
+        await prove_port(env, port)
+
+    counters = env.model.counters
+    for port in range(5):
+        assert counters["ur_np"][port] == 2, f"port {port}: {counters['ur_np'][port]} UR completions"
+        assert counters["ur_posted"][port] == 1 and counters["cpl_dropped"][port] == 1
+        assert counters["malformed"][port] == 1 and counters["overflow"][port] == 1
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_nonposted_exactly_once_burst(dut):
+    """Unclaimed and forwarded reads interleaved back to back on every port, each answered once."""
+    env = await error_bench(dut)
+    env.set_backpressure(0.3)
+    offers = []
+    for round_index in range(2):
+        for port in range(5):
+            requester = build.RC_ID if port == 0 else build.endpoint_id(port)
+            bad = 0x9000_0000 if port == 0 else 0x8600_0000
+            good = build.DOWNSTREAM[1 + (round_index + port) % 4]["mem"][0] if port == 0 else HOST
+            tag = 0x40 + 8 * round_index
+            offers.append(env.send(port, build.mem_read(bad + 0x40 * tag, 8, requester, tag=tag)))
+            offers.append(env.send(port, build.mem_read(good + 0x40 * tag, 8, requester, tag=tag + 1)))
+            offers.append(env.send(port, build.mem_write(bad, bytes(4), requester, tag=tag + 2)))
+    await env.wait_until(lambda: all(offer.accepted >= 0 for offer in offers), 20_000, "reads accepted")
+    env.set_backpressure(0.0)
+    await settle(env)
+    assert env.model.counters["ur_np"] == [2] * 5
+    assert env.model.counters["ur_posted"] == [2] * 5
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_poisoned_status_every_port(dut):
+    """Poisoned requests and completions from each port forwarded unchanged, with the status bits."""
+    env = await error_bench(dut)
+    for port in range(5):
+        requester = build.RC_ID if port == 0 else build.endpoint_id(port)
+        peer = 1 + port % 4
+        write_to = build.DOWNSTREAM[peer]["mem"][0] + 0x300 if port == 0 else HOST + 0x300
+        poisoned_write = build.mem_write(write_to, bytes(range(48)), requester, tag=0x31, ep=True)
+        cpl_to = build.endpoint_id(peer) if port == 0 else build.RC_ID
+        plain_cpl = build.completion(cpl_to, requester, 0x32 + port, bytes(range(16)))
+        poisoned_cpl = bytes([plain_cpl[0], plain_cpl[1], plain_cpl[2] | 0x40]) + plain_cpl[3:]
+        egress = peer if port == 0 else 0
+
+        # Parity Error Response off: Detected Parity Error only
+        for tlp in (poisoned_write, poisoned_cpl):
+            expect_outcome(await inject(env, port, tlp), "forward", egress=egress, what=f"poisoned on port {port}")
+        await settle(env)
+        for tlp in (poisoned_write, poisoned_cpl):
+            assert any(seen.data == tlp for seen in env.received(egress)), f"port {port}: poisoned TLP changed"
+        await check_status(env, port)
+
+        # Parity Error Response on: Master Data Parity Error for the completion
+        if port == 0:
+            await set_command(env, 0, parity=True)
+        else:
+            await set_bridge_control(env, port, parity=True)
+        expect_outcome(await inject(env, port, poisoned_cpl), "forward", egress=egress,
+                       what=f"second poisoned completion on port {port}")
+        await settle(env)
+        await check_status(env, port)
+        dev_status, status, sec_status = model_status(env, port)
+        assert dev_status == 0
+        assert (status if port == 0 else sec_status) == ST_DET_PARITY | ST_MASTER_PARITY
+        await clear_status(env, port)
+        await check_status(env, port)
+        if port == 0:
+            await set_command(env, 0)
+        else:
+            await set_bridge_control(env, port)
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_error_counters_every_port(dut):
+    """Status and counters read back after the error cases of each port."""
+    env = await error_bench(dut)
+    for port in range(5):
+        for event in ("ur_np", "ur_posted", "cpl_drop", "malformed", "overflow"):
+            await raise_event(env, port, event)
+        await settle(env)
+        await check_status(env, port)
+        await read_register(env, port, REG_CNT_MALFORM)
+        await read_register(env, port, REG_CNT_UNSUPP)
+        bridge = env.model.errors.bridges[port]
+        assert bridge.counters == {"malformed": 2, "unsupported": 3}
+        assert bridge.dev_status == DEV_COR | DEV_NONFATAL | DEV_FATAL | DEV_UR
+    check_credits(env)
     env.finish()
