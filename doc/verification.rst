@@ -33,6 +33,15 @@ missing and that every non-posted request was forwarded or answered exactly
 once, and the credit check confirms that every port's advertised window came
 back whole. The model has its own pure-Python self-checks.
 
+The model also keeps each bridge's error status bits, its malformed and
+unsupported counters and the ERR_ messages due under the reporting enables,
+and predicts them in configuration reads and on port 0. An error that meets an
+untransmitted message of the same bridge and severity may or may not make a
+message of its own, because the pending flag is cleared when the local writer
+takes it. The error tests accept that message, and check that each bridge and
+severity sends a message after its last error and never more messages than
+errors. The counters saturate at FFFFh, which no test reaches in simulation.
+
 Every simulation has a cycle watchdog, so a hang fails by cycle count. Seeds
 are fixed (``SEED``, default 1).
 
@@ -74,7 +83,28 @@ Module                   Contents
 ``test_errors``          Every malformed rule on port 0 and port 2, header and data
                          overflow, UR completions with their fields, unroutable posted
                          requests and completions, configuration on ports 1 to 4, Type 1
-                         outside the bus ranges, poisoned TLPs and digests
+                         outside the bus ranges, poisoned TLPs and digests. From each of
+                         the five ports: unclaimed memory and I/O reads answered by one
+                         UR completion, unroutable writes and completions, a malformed
+                         TLP and a header overflow, then Device Status and the malformed
+                         and unsupported counters read back. Unclaimed and forwarded
+                         reads back to back on every port under backpressure, each
+                         answered exactly once. Poisoned writes and completions from
+                         each port forwarded unchanged, with Detected Parity Error and,
+                         under Parity Error Response, Master Data Parity Error
+``test_err_report``      ERR_COR, ERR_NONFATAL and ERR_FATAL from the detecting bridge
+                         for every event of the error table under every combination of
+                         SERR# Enable and the reporting enables that decides the message,
+                         on all five bridges, and none when disabled. Message fields,
+                         including a moved upstream bus number. Repeated errors in a
+                         burst and with port 0 held: one message per pending flag, at
+                         most one per error. ERR_ messages from ports 1 to 4 under all
+                         16 combinations of the Bridge Control and Command SERR#
+                         Enables, Received System Error, ERR_ messages on port 0
+                         unsupported. Device Status, Status and Secondary Status set,
+                         read back and cleared bit by bit by writing ones. Malformed and
+                         unsupported counters of every bridge read back and read only,
+                         flush counters zero without a link-down
 ``test_routing``         Memory, prefetchable (across 4 GB) and I/O windows at their
                          edges, inverse decode, peer to peer, own window, Command
                          enables, Type 1 conversion, completion routing, configuration

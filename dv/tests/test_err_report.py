@@ -68,11 +68,14 @@ def err_from(port, code):
 # Bring-up and register access
 # -----------------------------------------------------------------------------
 async def error_bench(dut, watchdog=400_000):
-    """Test topology with a scoreboard that takes the messages of merged errors."""
+    """Test topology, Max_Payload_Size 512 bytes on every bridge, and a scoreboard for merged errors."""
     env = await bring_up(dut, watchdog=watchdog)
     board = ErrorScoreboard(env.model, log=env.log)
     board.seen = env.scoreboard.seen
     env.scoreboard = board
+    for index in range(5):
+        await set_reporting(env, index, 0)
+    await env.drain(limit=20_000)
     return env
 
 

@@ -6,9 +6,7 @@ import cocotb
 from cocotbext.pcie.core.utils import PcieId
 
 from model import tlp_build as build
-from model.harness import (
-    bring_up, check_credits, expect_outcome, inject, prove_port, settle, sync_limits,
-)
+from model.harness import check_credits, expect_outcome, inject, prove_port, settle, sync_limits
 from model.errors import DEV_COR, DEV_FATAL, DEV_NONFATAL, DEV_UR, ST_DET_PARITY, ST_MASTER_PARITY
 from model.tlp_fields import decode
 from test_err_report import (
@@ -106,14 +104,14 @@ async def run_malformed(env, port):
 @cocotb.test()
 async def test_malformed_upstream(dut):
     """Every malformed rule on port 0, each followed by a forwarded write."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     await run_malformed(env, 0)
 
 
 @cocotb.test()
 async def test_malformed_downstream(dut):
     """Every malformed rule on port 2, each followed by a forwarded write."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     await run_malformed(env, 2)
 
 
@@ -123,7 +121,7 @@ async def test_malformed_downstream(dut):
 @cocotb.test()
 async def test_overflow_headers(dut):
     """Five reads against four non-posted headers on port 0, the fifth past the gate."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     env.set_backpressure(1.0, ports=[1])
     await env.cycles(50)
     sync_limits(env)
@@ -149,7 +147,7 @@ async def test_overflow_headers(dut):
 @cocotb.test()
 async def test_overflow_data(dut):
     """Three I/O writes against two non-posted data credits on port 3."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     env.set_backpressure(1.0, ports=[0])
     await env.cycles(50)
     sync_limits(env)
@@ -196,7 +194,7 @@ async def expect_ur(env, port, request, completer, what):
 @cocotb.test()
 async def test_unroutable_nonposted(dut):
     """Unclaimed reads and I/O get UR completions with the request's fields."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     upstream = PcieId(build.UP_BUS, 0, 0)
     odd = PcieId(0, 7, 3)
 
@@ -221,7 +219,7 @@ async def test_unroutable_nonposted(dut):
 @cocotb.test()
 async def test_unroutable_posted(dut):
     """Unclaimed writes and unroutable completions are dropped."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
 
     cases = [
         (0, build.mem_write(0x9000_0000, bytes(64), tag=1), "ur_posted"),
@@ -243,7 +241,7 @@ async def test_unroutable_posted(dut):
 @cocotb.test()
 async def test_config_on_downstream_ports(dut):
     """Configuration requests on ports 1 to 4 get UR from their bridge."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     for port in range(1, 5):
         requester = build.endpoint_id(port)
         completer = PcieId(build.INTERNAL_BUS, port - 1, 0)
@@ -258,7 +256,7 @@ async def test_config_on_downstream_ports(dut):
 @cocotb.test()
 async def test_type1_outside_bus_ranges(dut):
     """Type 1 above the subordinate bus, below the internal bus, or to device 1 to 31 gets UR."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     upstream = PcieId(build.UP_BUS, 0, 0)
     cases = [
         (build.SUB_BUS + 1, 0, "bus above every subordinate bus"),
@@ -289,7 +287,7 @@ async def test_type1_outside_bus_ranges(dut):
 @cocotb.test()
 async def test_poisoned_and_digest_forwarded(dut):
     """Poisoned TLPs and TLPs with a digest leave unchanged in both directions."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     base = build.DOWNSTREAM[3]["mem"][0]
     requester = build.endpoint_id(3)
     cases = [
