@@ -221,8 +221,6 @@ class ErrorModel:
         up_cmd = self.switch.bridges[UPSTREAM].command
         if code != ERR_COR:
             own.sec_status |= ST_SYSTEM
-            if own.bridge_ctl & BC_SERR:
-                up.unknown_sec_status |= ST_SYSTEM
 
         if not (own.bridge_ctl & BC_SERR and up.bridge_ctl & BC_SERR):
             return False, "Bridge Control SERR# Enable off"
