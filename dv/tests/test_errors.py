@@ -81,7 +81,7 @@ async def widen_posted(env, port):
     await settle(env)
 
 
-async def run_malformed(env, port):
+async def run_malformed(env, port, finish=True):
     failures = []
     for name, tlp in malformed_cases(port).items():
         if name == "payload above MPS" and port != 0:
@@ -98,7 +98,8 @@ async def run_malformed(env, port):
                 raise
     assert not failures, f"port {port} malformed cases failed:\n" + "\n".join(failures)
     assert env.model.counters["malformed"][port] == len(malformed_cases(port))
-    env.finish()
+    if finish:
+        env.finish()
 
 
 @cocotb.test()
@@ -113,6 +114,15 @@ async def test_malformed_downstream(dut):
     """Every malformed rule on port 2, each followed by a forwarded write."""
     env = await error_bench(dut)
     await run_malformed(env, 2)
+
+
+@cocotb.test()
+async def test_malformed_other_ports(dut):
+    """Every malformed rule on ports 1, 3 and 4."""
+    env = await error_bench(dut)
+    for port in (1, 3, 4):
+        await run_malformed(env, port, finish=False)
+    env.finish()
 
 
 # -----------------------------------------------------------------------------
@@ -310,6 +320,12 @@ async def test_poisoned_and_digest_forwarded(dut):
 # -----------------------------------------------------------------------------
 # Every port
 # -----------------------------------------------------------------------------
+def poison(tlp):
+    raw = bytearray(tlp)
+    raw[2] |= 0x40
+    return bytes(raw)
+
+
 @cocotb.test()
 async def test_errors_every_port(dut):
     """UR, unroutable posted and completion, malformed and overflow from each of the five ports."""
@@ -370,14 +386,16 @@ async def test_poisoned_status_every_port(dut):
         poisoned_write = build.mem_write(write_to, bytes(range(48)), requester, tag=0x31, ep=True)
         cpl_to = build.endpoint_id(peer) if port == 0 else build.RC_ID
         plain_cpl = build.completion(cpl_to, requester, 0x32 + port, bytes(range(16)))
-        poisoned_cpl = bytes([plain_cpl[0], plain_cpl[1], plain_cpl[2] | 0x40]) + plain_cpl[3:]
+        poisoned_cpl = poison(plain_cpl)
+        io_to = build.DOWNSTREAM[peer]["io"][0] + 0x40 if port == 0 else 0x9040
+        poisoned_io = poison(build.io_write(io_to, 0x5A5A_0000 + port, requester, tag=0x38 + port))
         egress = peer if port == 0 else 0
 
         # Parity Error Response off: Detected Parity Error only
-        for tlp in (poisoned_write, poisoned_cpl):
+        for tlp in (poisoned_write, poisoned_cpl, poisoned_io):
             expect_outcome(await inject(env, port, tlp), "forward", egress=egress, what=f"poisoned on port {port}")
         await settle(env)
-        for tlp in (poisoned_write, poisoned_cpl):
+        for tlp in (poisoned_write, poisoned_cpl, poisoned_io):
             assert any(seen.data == tlp for seen in env.received(egress)), f"port {port}: poisoned TLP changed"
         await check_status(env, port)
 
