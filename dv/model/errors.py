@@ -222,6 +222,8 @@ class ErrorModel:
         if code != ERR_COR:
             own.sec_status |= ST_SYSTEM
 
+        if not self.switch.link[UPSTREAM]:
+            return False, "link of port 0 down"
         if not (own.bridge_ctl & BC_SERR and up.bridge_ctl & BC_SERR):
             return False, "Bridge Control SERR# Enable off"
         if code != ERR_COR and not (own_cmd & CMD_SERR and up_cmd & CMD_SERR):

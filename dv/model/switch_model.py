@@ -426,7 +426,7 @@ class SwitchModel:
 
     def _route_message(self, port, hdr, tlp, seq, credit):
         route = hdr.msg_route
-        if route == MSG_RT_RC and port != UPSTREAM and hdr.msg_code in ERR_CODES:
+        if route == MSG_RT_RC and port != UPSTREAM and hdr.msg_code in ERR_CODES and not hdr.has_data:
             return self._error_message(port, hdr, tlp, seq, credit)
         if route == MSG_RT_RC and port != UPSTREAM and hdr.msg_code != MSG_PM_PME:
             return self._forward(port, hdr, tlp, seq, credit, UPSTREAM)

@@ -102,10 +102,17 @@ async def read_register(env, index, register):
 
 
 async def write_register(env, index, register, value, first_be=0xF):
+    """Write one dword of a bridge and wait for its completion.
+
+    TLPs on ports 1 to 4 are not ordered behind a configuration write, so the
+    next error is made only once the write has taken effect.
+    """
     bus, device, type1 = bridge_address(index)
     request = build.cfg_write(bus, device, 0, register, value, type1=type1, tag=next_tag(), first_be=first_be)
     outcome = await inject(env, 0, request)
     expect_outcome(outcome, "local", what=f"write of bridge {index} register {register * 4:#x}")
+    await env.wait_until(lambda: outcome.expect not in env.model.pending[0], 5000,
+                         f"completion of the write of bridge {index} register {register * 4:#x}")
 
 
 async def set_command(env, index, serr=False, parity=False):
@@ -130,8 +137,8 @@ async def clear_status(env, index):
 
 
 async def check_status(env, index):
-    """Read back the three status registers of a bridge against the model."""
-    for register in (REG_CMD_STATUS, REG_IO_SECSTATUS, REG_DEV_CTL):
+    """Read back the status registers and error controls of a bridge against the model."""
+    for register in (REG_CMD_STATUS, REG_IO_SECSTATUS, REG_BRIDGE_CTL, REG_DEV_CTL):
         await read_register(env, index, register)
 
 
@@ -160,8 +167,8 @@ async def raise_event(env, port, event):
 async def raise_overflow(env, port):
     """Five reads against the four non-posted headers of a port, its egress held."""
     held = 1 if port == 0 else 0
-    env.set_backpressure(1.0, ports=[held])
     await env.drain(limit=20_000)
+    env.set_backpressure(1.0, ports=[held])
     sync_limits(env, [port])
     address = routable(port)
     outcomes = []
@@ -380,12 +387,19 @@ async def test_err_forwarding(dut):
         await clear_status(env, port)
         await clear_status(env, 0)
 
+    # With data the codes are ordinary messages to the root complex
+    for index in (0, 2):
+        await set_bridge_control(env, index)
+        await set_command(env, index)
+    outcome = await inject(env, 2, build.message(MSG_RT_RC, ERR_NONFATAL, build.endpoint_id(2), data=bytes(range(4))))
+    expect_outcome(outcome, "forward", egress=0, what="ERR_NONFATAL code with data from port 2")
+
     # Messages routed to the root complex are unsupported on port 0
     for code in (ERR_COR, ERR_FATAL):
         outcome = await inject(env, 0, build.message(MSG_RT_RC, code, build.RC_ID))
         expect_outcome(outcome, "drop", "ur_posted", what=f"{ERR_NAMES[code]} received on port 0")
-    await settle(env)
     await check_status(env, 0)
+    await settle(env)
     check_credits(env)
     env.finish()
 

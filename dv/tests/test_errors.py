@@ -417,6 +417,7 @@ async def test_poisoned_status_every_port(dut):
             await set_command(env, 0)
         else:
             await set_bridge_control(env, port)
+    await settle(env)
     check_credits(env)
     env.finish()
 
@@ -435,5 +436,6 @@ async def test_error_counters_every_port(dut):
         bridge = env.model.errors.bridges[port]
         assert bridge.counters == {"malformed": 2, "unsupported": 3}
         assert bridge.dev_status == DEV_COR | DEV_NONFATAL | DEV_FATAL | DEV_UR
+    await settle(env)
     check_credits(env)
     env.finish()
