@@ -100,7 +100,8 @@ Module                   Contents
                          burst and with port 0 held: one message per pending flag, at
                          most one per error. ERR_ messages from ports 1 to 4 under all
                          16 combinations of the Bridge Control and Command SERR#
-                         Enables, Received System Error, ERR_ messages on port 0
+                         Enables, Received System Error, the same codes with data
+                         forwarded as plain messages, ERR_ messages on port 0
                          unsupported. Device Status, Status and Secondary Status set,
                          read back and cleared bit by bit by writing ones. Malformed and
                          unsupported counters of every bridge read back and read only,
