@@ -502,3 +502,35 @@ async def test_err_counters(dut):
     await settle(env)
     check_credits(env)
     env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Unsupported configuration requests
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_err_config_ur_reported(dut):
+    """Configuration requests answered with UR count and report at the bridge of their ingress port."""
+    env = await error_bench(dut)
+    for port in range(5):
+        await set_reporting(env, port, DEV_COR | DEV_UR)
+    cases = [
+        (0, build.cfg_read(build.UP_BUS, 0, 3, 0x00, type1=False, tag=next_tag()), "Type 0 function 3"),
+        (0, build.cfg_write(build.UP_BUS, 0, 7, 0x01, 0x7, type1=False, tag=next_tag()), "Type 0 write function 7"),
+        (0, build.cfg_read(build.INTERNAL_BUS, 4, 0, 0x00, tag=next_tag()), "internal bus device 4"),
+        (0, build.cfg_read(build.INTERNAL_BUS, 1, 2, 0x00, tag=next_tag()), "internal bus function 2"),
+        (0, build.cfg_read(build.DOWNSTREAM[2]["sec"], 5, 0, 0x00, tag=next_tag()), "secondary bus device 5"),
+        (0, build.cfg_read(build.SUB_BUS + 1, 0, 0, 0x00, tag=next_tag()), "bus above the subordinate bus"),
+    ] + [(port, build.cfg_read(build.INTERNAL_BUS, 0, 0, 0x00, requester=build.endpoint_id(port), tag=next_tag()),
+          f"configuration read on port {port}") for port in range(1, 5)]
+    for port, request, what in cases:
+        outcome = await inject(env, port, request)
+        expect_outcome(outcome, "ur", egress=port, what=what)
+        await env.drain(limit=20_000)
+    for port in range(5):
+        await check_status(env, port)
+        await read_register(env, port, REG_CNT_UNSUPP)
+    assert env.model.errors.bridges[0].counters["unsupported"] == 6
+    await settle(env)
+    check_messages(env, exact=True)
+    check_credits(env)
+    env.finish()
