@@ -522,10 +522,19 @@ async def test_err_config_ur_reported(dut):
         (0, build.cfg_read(build.SUB_BUS + 1, 0, 0, 0x00, tag=next_tag()), "bus above the subordinate bus"),
     ] + [(port, build.cfg_read(build.INTERNAL_BUS, 0, 0, 0x00, requester=build.endpoint_id(port), tag=next_tag()),
           f"configuration read on port {port}") for port in range(1, 5)]
+    # Each case runs on, so that one report lists every case without its message
+    errors = env.model.errors
+    missing = []
     for port, request, what in cases:
+        sent = errors.sent(port, ERR_COR)
         outcome = await inject(env, port, request)
         expect_outcome(outcome, "ur", egress=port, what=what)
-        await env.drain(limit=20_000)
+        await env.wait_until(lambda: outcome.expect not in env.model.pending[port], 5000, f"UR completion, {what}")
+        await env.cycles(300)
+        if errors.sent(port, ERR_COR) == sent:
+            missing.append(what)
+            env.model.pending[0].remove(errors.outstanding[(port, ERR_COR)])
+    assert not missing, "no ERR_COR for the UR completion of: " + ", ".join(missing)
     for port in range(5):
         await check_status(env, port)
         await read_register(env, port, REG_CNT_UNSUPP)
