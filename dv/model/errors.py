@@ -148,6 +148,8 @@ class ErrorModel:
             self.event(port, "ur_np")
         elif outcome.action == "forward" and hdr.ep:
             self.event(port, "poisoned_cpl" if hdr.cls == CLS_CPL else "poisoned")
+        elif outcome.action == "local" and hdr.kind in ("cfg0", "cfg1") and outcome.expect is not None:
+            self.config_access(hdr, outcome.expect)
 
     def event(self, port, event):
         bridge = self.bridges[port]
@@ -240,6 +242,18 @@ class ErrorModel:
     # -------------------------------------------------------------------------
     # Registers
     # -------------------------------------------------------------------------
+    def config_access(self, hdr, expect):
+        """A configuration request served by a bridge: apply a write, or add the error bits to a read."""
+        index = 0 if hdr.kind == "cfg0" else hdr.device + 1
+        if hdr.has_data:
+            self.write(index, hdr.register, int.from_bytes(hdr.payload[:4], "little"), hdr.first_be)
+            return
+        value = int.from_bytes(expect.data[12:16], "little")
+        mask = int.from_bytes(expect.care[12:16], "little")
+        value, mask = self.read(index, hdr.register, value, mask)
+        expect.data = expect.data[:12] + struct.pack("<L", value)
+        expect.care = expect.care[:12] + struct.pack("<L", mask)
+
     def write(self, index, register, value, first_be):
         bridge = self.bridges[index]
         lanes = bytes_mask(first_be)

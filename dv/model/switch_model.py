@@ -10,13 +10,13 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType, CplStatus
 from cocotbext.pcie.core.utils import PcieId
 
 from .bridge_regs import BridgeRegs
-from .errors import ERR_CODES, ErrorModel
 from .tlp_fields import (
     CLS_P, CLS_NP, CLS_CPL, CLS_NAMES, HDR_MOD, DATA_MOD,
     MSG_RT_RC, MSG_RT_ADDR, MSG_RT_ID, MSG_RT_LOCAL,
     MSG_PM_PME, MSG_VENDOR_TYPE1,
     decode, summary,
 )
+from .errors import ERR_CODES, ErrorModel
 
 
 # -----------------------------------------------------------------------------
@@ -97,6 +97,7 @@ class SwitchModel:
     # State
     # -------------------------------------------------------------------------
     def reset(self):
+        self.errors = ErrorModel(self)
         self.bridges = [BridgeRegs() for _ in range(NUM_PORTS)]
         self.captured_bus = 0
         self.link = [True] * NUM_PORTS
@@ -111,7 +112,6 @@ class SwitchModel:
         self.nonposted = {}
         self.history = []
         self.counters = {reason: [0] * NUM_PORTS for reason in COUNTER_REASONS}
-        self.errors = ErrorModel(self)
 
     def link_down(self, port):
         self.link[port] = False
@@ -510,12 +510,10 @@ class SwitchModel:
 
         if hdr.has_data:
             bridge.write(hdr.register, int.from_bytes(hdr.payload[:4], "little"), hdr.first_be)
-            self.errors.write(index, hdr.register, int.from_bytes(hdr.payload[:4], "little"), hdr.first_be)
             cpl = self._completion(hdr, completer, CplStatus.SC)
             care = None
         else:
             value, mask = bridge.read(hdr.register)
-            value, mask = self.errors.read(index, hdr.register, value, mask)
             cpl = self._completion(hdr, completer, CplStatus.SC, struct.pack("<L", value))
             care = b"\xff" * 12 + struct.pack("<L", mask)
         expect = self._add(port, port, seq, CLS_CPL, hdr.ro, bytes(cpl.pack()), care, "config", credit, tlp)
