@@ -97,7 +97,6 @@ class SwitchModel:
     # State
     # -------------------------------------------------------------------------
     def reset(self):
-        self.errors = ErrorModel(self)
         self.bridges = [BridgeRegs() for _ in range(NUM_PORTS)]
         self.captured_bus = 0
         self.link = [True] * NUM_PORTS
@@ -110,6 +109,7 @@ class SwitchModel:
         self.unclassified = [[] for _ in range(NUM_PORTS)]
         self.limits = [[None] * 3 for _ in range(NUM_PORTS)]
         self.nonposted = {}
+        self.errors = ErrorModel(self)
         self.history = []
         self.counters = {reason: [0] * NUM_PORTS for reason in COUNTER_REASONS}
 
