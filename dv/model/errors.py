@@ -55,6 +55,9 @@ DEV_ENABLES      = DEV_COR | DEV_NONFATAL | DEV_FATAL | DEV_UR
 
 CNT_MAX          = 0xFFFF
 
+# A message of the local writer returns no credit to any port
+NO_CREDIT        = (UPSTREAM, CLS_P, 0, 0)
+
 # Events of the error table, named as in ing_evt_t
 EVENTS = ("malformed", "overflow", "ur_np", "ur_posted", "cpl_drop", "poisoned", "poisoned_cpl")
 
@@ -208,7 +211,8 @@ class ErrorModel:
         self.requesters[int(requester)] = port
         data = err_message(code, requester)
         self.local_seq += 1
-        expect = self.switch._add(UPSTREAM, f"local{self.local_seq}", 0, CLS_P, False, data, None, "errmsg", None, data)
+        expect = self.switch._add(UPSTREAM, f"local{self.local_seq}", 0, CLS_P, False, data, None, "errmsg",
+                                  NO_CREDIT, data)
         self.outstanding[key] = expect
         self.keys[expect.number] = key
 

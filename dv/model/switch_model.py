@@ -212,8 +212,7 @@ class SwitchModel:
         """An expected TLP has left the switch, its credits go home."""
         self.pending[expect.egress].remove(expect)
         self.departed[expect.egress].append(expect)
-        if expect.credit is not None:
-            self._release(expect.credit)
+        self._release(expect.credit)
         self.nonposted.pop(expect.number, None)
 
     def check_credits(self, port, limits):
