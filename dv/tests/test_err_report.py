@@ -138,8 +138,10 @@ async def clear_status(env, index):
 
 async def check_status(env, index):
     """Read back the status registers and error controls of a bridge against the model."""
+    values = {}
     for register in (REG_CMD_STATUS, REG_IO_SECSTATUS, REG_BRIDGE_CTL, REG_DEV_CTL):
-        await read_register(env, index, register)
+        values[register] = await read_register(env, index, register)
+    return values
 
 
 def model_status(env, index):
@@ -382,8 +384,12 @@ async def test_err_forwarding(dut):
         await env.drain(limit=20_000)
         assert len(env.model.errors.forwarded) - forwarded == (1 if own_bc and up_bc else 0) + \
             (2 if own_bc and up_bc and own_cmd and up_cmd else 0)
-        await check_status(env, port)
-        await check_status(env, 0)
+        own = await check_status(env, port)
+        up = await check_status(env, 0)
+        if own_bc and up_bc and own_cmd and up_cmd:
+            # The specification leaves Signaled System Error of forwarding bridges open, so it is only logged
+            env.log.info("Signaled System Error after forwarding from port %d: bridge %d %d, bridge 0 %d", port,
+                         port, own[REG_CMD_STATUS] >> 30 & 1, up[REG_CMD_STATUS] >> 30 & 1)
         await clear_status(env, port)
         await clear_status(env, 0)
 
