@@ -105,7 +105,10 @@ Module                   Contents
                          unsupported. Device Status, Status and Secondary Status set,
                          read back and cleared bit by bit by writing ones. Malformed and
                          unsupported counters of every bridge read back and read only,
-                         flush counters zero without a link-down
+                         flush counters zero without a link-down. Unsupported
+                         configuration requests (absent functions and devices, buses
+                         below no bridge, requests on ports 1 to 4) reported with
+                         ERR_COR and counted by the bridge of their ingress port
 ``test_routing``         Memory, prefetchable (across 4 GB) and I/O windows at their
                          edges, inverse decode, peer to peer, own window, Command
                          enables, Type 1 conversion, completion routing, configuration
