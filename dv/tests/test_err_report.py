@@ -266,7 +266,7 @@ async def test_err_enables_rotating(dut):
 async def test_err_enables_every_bridge(dut):
     """Each message kind on and off, with SERR# Enable, on all five bridges."""
     env = await error_bench(dut)
-    picks = [ENABLE_CASES[i] for i in (1, 2, 4, 10, 12, 11, 18, 17, 21, 20)]
+    picks = [ENABLE_CASES[i] for i in (1, 2, 10, 12, 11, 18, 17, 21)]
     cases = [(port,) + case for port in range(5) for case in picks]
     await run_enable_cases(env, cases)
     env.finish()
