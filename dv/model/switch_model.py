@@ -16,6 +16,7 @@ from .tlp_fields import (
     MSG_PM_PME, MSG_VENDOR_TYPE1,
     decode, summary,
 )
+from .errors import ERR_CODES, ErrorModel
 
 
 # -----------------------------------------------------------------------------
@@ -108,6 +109,7 @@ class SwitchModel:
         self.unclassified = [[] for _ in range(NUM_PORTS)]
         self.limits = [[None] * 3 for _ in range(NUM_PORTS)]
         self.nonposted = {}
+        self.errors = ErrorModel(self)
         self.history = []
         self.counters = {reason: [0] * NUM_PORTS for reason in COUNTER_REASONS}
 
@@ -173,6 +175,7 @@ class SwitchModel:
 
     def _log(self, port, tlp, outcome):
         self.history.append((port, outcome))
+        self._error_events(port, tlp, outcome)
         text = f"model rx port {port}: {summary(tlp)} -> {outcome.action}"
         if outcome.egress is not None:
             text += f" port {outcome.egress}"
@@ -446,6 +449,8 @@ class SwitchModel:
 
     def _route_message(self, port, hdr, tlp, seq, credit):
         route = hdr.msg_route
+        if route == MSG_RT_RC and port != UPSTREAM and hdr.msg_code in ERR_CODES and not hdr.has_data:
+            return self._error_message(port, hdr, tlp, seq, credit)
         if route == MSG_RT_RC and port != UPSTREAM and hdr.msg_code != MSG_PM_PME:
             return self._forward(port, hdr, tlp, seq, credit, UPSTREAM)
         if route == MSG_RT_ADDR:
@@ -536,6 +541,20 @@ class SwitchModel:
             care = b"\xff" * 12 + struct.pack("<L", mask)
         expect = self._add(port, port, seq, CLS_CPL, hdr.ro, bytes(cpl.pack()), care, "config", credit, tlp)
         return Outcome("local", port, f"bridge {index} register {hdr.register:#x}", expect)
+
+    # -------------------------------------------------------------------------
+    # Error reporting
+    # -------------------------------------------------------------------------
+    def _error_events(self, port, tlp, outcome):
+        self.errors.observe(port, tlp, outcome)
+
+    def _error_message(self, port, hdr, tlp, seq, credit):
+        """ERR_ message from a downstream port, forwarded under the SERR# enables."""
+        forward, why = self.errors.received(port, hdr.msg_code)
+        if forward:
+            return self._forward(port, hdr, tlp, seq, credit, UPSTREAM)
+        self._release(credit)
+        return Outcome("drop", reason=f"err_discarded: {why}")
 
     # -------------------------------------------------------------------------
     # Queries

@@ -6,10 +6,13 @@ import cocotb
 from cocotbext.pcie.core.utils import PcieId
 
 from model import tlp_build as build
-from model.harness import (
-    bring_up, check_credits, expect_outcome, inject, prove_port, settle, sync_limits,
-)
+from model.harness import check_credits, expect_outcome, inject, prove_port, settle, sync_limits
+from model.errors import DEV_COR, DEV_FATAL, DEV_NONFATAL, DEV_UR, ST_DET_PARITY, ST_MASTER_PARITY
 from model.tlp_fields import decode
+from test_err_report import (
+    REG_CNT_MALFORM, REG_CNT_UNSUPP, check_status, clear_status, error_bench, model_status, raise_event,
+    read_register, set_bridge_control, set_command,
+)
 
 # -----------------------------------------------------------------------------
 # Malformed cases
@@ -78,7 +81,7 @@ async def widen_posted(env, port):
     await settle(env)
 
 
-async def run_malformed(env, port):
+async def run_malformed(env, port, finish=True):
     failures = []
     for name, tlp in malformed_cases(port).items():
         if name == "payload above MPS" and port != 0:
@@ -95,21 +98,31 @@ async def run_malformed(env, port):
                 raise
     assert not failures, f"port {port} malformed cases failed:\n" + "\n".join(failures)
     assert env.model.counters["malformed"][port] == len(malformed_cases(port))
-    env.finish()
+    if finish:
+        env.finish()
 
 
 @cocotb.test()
 async def test_malformed_upstream(dut):
     """Every malformed rule on port 0, each followed by a forwarded write."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     await run_malformed(env, 0)
 
 
 @cocotb.test()
 async def test_malformed_downstream(dut):
     """Every malformed rule on port 2, each followed by a forwarded write."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     await run_malformed(env, 2)
+
+
+@cocotb.test()
+async def test_malformed_other_ports(dut):
+    """Every malformed rule on ports 1, 3 and 4."""
+    env = await error_bench(dut)
+    for port in (1, 3, 4):
+        await run_malformed(env, port, finish=False)
+    env.finish()
 
 
 # -----------------------------------------------------------------------------
@@ -118,7 +131,7 @@ async def test_malformed_downstream(dut):
 @cocotb.test()
 async def test_overflow_headers(dut):
     """Five reads against four non-posted headers on port 0, the fifth past the gate."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     env.set_backpressure(1.0, ports=[1])
     await env.cycles(50)
     sync_limits(env)
@@ -144,7 +157,7 @@ async def test_overflow_headers(dut):
 @cocotb.test()
 async def test_overflow_data(dut):
     """Three I/O writes against two non-posted data credits on port 3."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     env.set_backpressure(1.0, ports=[0])
     await env.cycles(50)
     sync_limits(env)
@@ -191,7 +204,7 @@ async def expect_ur(env, port, request, completer, what):
 @cocotb.test()
 async def test_unroutable_nonposted(dut):
     """Unclaimed reads and I/O get UR completions with the request's fields."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     upstream = PcieId(build.UP_BUS, 0, 0)
     odd = PcieId(0, 7, 3)
 
@@ -216,7 +229,7 @@ async def test_unroutable_nonposted(dut):
 @cocotb.test()
 async def test_unroutable_posted(dut):
     """Unclaimed writes and unroutable completions are dropped."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
 
     cases = [
         (0, build.mem_write(0x9000_0000, bytes(64), tag=1), "ur_posted"),
@@ -238,7 +251,7 @@ async def test_unroutable_posted(dut):
 @cocotb.test()
 async def test_config_on_downstream_ports(dut):
     """Configuration requests on ports 1 to 4 get UR from their bridge."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     for port in range(1, 5):
         requester = build.endpoint_id(port)
         completer = PcieId(build.INTERNAL_BUS, port - 1, 0)
@@ -253,7 +266,7 @@ async def test_config_on_downstream_ports(dut):
 @cocotb.test()
 async def test_type1_outside_bus_ranges(dut):
     """Type 1 above the subordinate bus, below the internal bus, or to device 1 to 31 gets UR."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     upstream = PcieId(build.UP_BUS, 0, 0)
     cases = [
         (build.SUB_BUS + 1, 0, "bus above every subordinate bus"),
@@ -284,7 +297,7 @@ async def test_type1_outside_bus_ranges(dut):
 @cocotb.test()
 async def test_poisoned_and_digest_forwarded(dut):
     """Poisoned TLPs and TLPs with a digest leave unchanged in both directions."""
-    env = await bring_up(dut)
+    env = await error_bench(dut)
     base = build.DOWNSTREAM[3]["mem"][0]
     requester = build.endpoint_id(3)
     cases = [
@@ -301,4 +314,128 @@ async def test_poisoned_and_digest_forwarded(dut):
     await settle(env)
     check_credits(env)
     assert env.model.counters["poisoned"][0] == 1 and env.model.counters["poisoned"][3] == 1
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Every port
+# -----------------------------------------------------------------------------
+def poison(tlp):
+    raw = bytearray(tlp)
+    raw[2] |= 0x40
+    return bytes(raw)
+
+
+@cocotb.test()
+async def test_errors_every_port(dut):
+    """UR, unroutable posted and completion, malformed and overflow from each of the five ports."""
+    env = await error_bench(dut)
+    for port in range(5):
+        completer = PcieId(build.UP_BUS, 0, 0) if port == 0 else PcieId(build.INTERNAL_BUS, port - 1, 0)
+        requester = build.RC_ID if port == 0 else build.endpoint_id(port)
+        address = 0x9000_0000 if port == 0 else 0x8600_0000
+        await expect_ur(env, port, build.mem_read(address, 32, requester, tag=0x10 + port, tc=port % 8),
+                        completer, f"port {port} unclaimed read")
+        await expect_ur(env, port, build.io_read(0x6000, requester, tag=0x18 + port),
+                        completer, f"port {port} unclaimed I/O read")
+        for event in ("ur_posted", "cpl_drop", "malformed", "overflow"):
+            await raise_event(env, port, event)
+        await prove_port(env, port)
+
+    counters = env.model.counters
+    for port in range(5):
+        assert counters["ur_np"][port] == 2, f"port {port}: {counters['ur_np'][port]} UR completions"
+        assert counters["ur_posted"][port] == 1 and counters["cpl_dropped"][port] == 1
+        assert counters["malformed"][port] == 1 and counters["overflow"][port] == 1
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_nonposted_exactly_once_burst(dut):
+    """Unclaimed and forwarded reads interleaved back to back on every port, each answered once."""
+    env = await error_bench(dut)
+    env.set_backpressure(0.3)
+    offers = []
+    for round_index in range(2):
+        for port in range(5):
+            requester = build.RC_ID if port == 0 else build.endpoint_id(port)
+            bad = 0x9000_0000 if port == 0 else 0x8600_0000
+            good = build.DOWNSTREAM[1 + (round_index + port) % 4]["mem"][0] if port == 0 else HOST
+            tag = 0x40 + 8 * round_index
+            offers.append(env.send(port, build.mem_read(bad + 0x40 * tag, 8, requester, tag=tag)))
+            offers.append(env.send(port, build.mem_read(good + 0x40 * tag, 8, requester, tag=tag + 1)))
+            offers.append(env.send(port, build.mem_write(bad, bytes(4), requester, tag=tag + 2)))
+    await env.wait_until(lambda: all(offer.accepted >= 0 for offer in offers), 20_000, "reads accepted")
+    env.set_backpressure(0.0)
+    await settle(env)
+    assert env.model.counters["ur_np"] == [2] * 5
+    assert env.model.counters["ur_posted"] == [2] * 5
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_poisoned_status_every_port(dut):
+    """Poisoned requests and completions from each port forwarded unchanged, with the status bits."""
+    env = await error_bench(dut)
+    for port in range(5):
+        requester = build.RC_ID if port == 0 else build.endpoint_id(port)
+        peer = 1 + port % 4
+        write_to = build.DOWNSTREAM[peer]["mem"][0] + 0x300 if port == 0 else HOST + 0x300
+        poisoned_write = build.mem_write(write_to, bytes(range(48)), requester, tag=0x31, ep=True)
+        cpl_to = build.endpoint_id(peer) if port == 0 else build.RC_ID
+        plain_cpl = build.completion(cpl_to, requester, 0x32 + port, bytes(range(16)))
+        poisoned_cpl = poison(plain_cpl)
+        io_to = build.DOWNSTREAM[peer]["io"][0] + 0x40 if port == 0 else 0x9040
+        poisoned_io = poison(build.io_write(io_to, 0x5A5A_0000 + port, requester, tag=0x38 + port))
+        egress = peer if port == 0 else 0
+
+        # Parity Error Response off: Detected Parity Error only
+        for tlp in (poisoned_write, poisoned_cpl, poisoned_io):
+            expect_outcome(await inject(env, port, tlp), "forward", egress=egress, what=f"poisoned on port {port}")
+        await settle(env)
+        for tlp in (poisoned_write, poisoned_cpl, poisoned_io):
+            assert any(seen.data == tlp for seen in env.received(egress)), f"port {port}: poisoned TLP changed"
+        await check_status(env, port)
+
+        # Parity Error Response on: Master Data Parity Error for the completion
+        if port == 0:
+            await set_command(env, 0, parity=True)
+        else:
+            await set_bridge_control(env, port, parity=True)
+        expect_outcome(await inject(env, port, poisoned_cpl), "forward", egress=egress,
+                       what=f"second poisoned completion on port {port}")
+        await settle(env)
+        await check_status(env, port)
+        dev_status, status, sec_status = model_status(env, port)
+        assert dev_status == 0
+        assert (status if port == 0 else sec_status) == ST_DET_PARITY | ST_MASTER_PARITY
+        await clear_status(env, port)
+        await check_status(env, port)
+        if port == 0:
+            await set_command(env, 0)
+        else:
+            await set_bridge_control(env, port)
+    await settle(env)
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_error_counters_every_port(dut):
+    """Status and counters read back after the error cases of each port."""
+    env = await error_bench(dut)
+    for port in range(5):
+        for event in ("ur_np", "ur_posted", "cpl_drop", "malformed", "overflow"):
+            await raise_event(env, port, event)
+        await settle(env)
+        await check_status(env, port)
+        await read_register(env, port, REG_CNT_MALFORM)
+        await read_register(env, port, REG_CNT_UNSUPP)
+        bridge = env.model.errors.bridges[port]
+        assert bridge.counters == {"malformed": 2, "unsupported": 3}
+        assert bridge.dev_status == DEV_COR | DEV_NONFATAL | DEV_FATAL | DEV_UR
+    await settle(env)
+    check_credits(env)
     env.finish()
