@@ -44,6 +44,7 @@ MODULE_COST = {
     "test_ordering_cases": 60,
     "test_cfg_space": 200,
     "test_rc_enum": 60,
+    "test_err_report": 150,
 }
 
 # Small output files and -O1 keep the C++ build parallel and short, because the

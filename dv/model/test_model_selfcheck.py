@@ -239,7 +239,8 @@ def test_completion_routing(switch):
 def test_messages(switch):
     model, _ = switch
     requester = tb.endpoint_id(1)
-    assert routed(model, 1, tb.message(0b000, 0x30, requester)) == ("forward", 0)
+    assert routed(model, 1, tb.message(0b000, 0x30, requester)) == ("drop", None)
+    assert routed(model, 1, tb.message(0b000, 0x7E, requester)) == ("forward", 0)
     assert routed(model, 1, tb.message(0b000, 0x18, requester)) == ("drop", None)
     assert routed(model, 1, tb.message(0b100, 0x20, requester)) == ("drop", None)
     assert routed(model, 1, tb.message(0b100, 0x7F, requester)) == ("drop", None)
