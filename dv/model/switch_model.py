@@ -10,6 +10,7 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType, CplStatus
 from cocotbext.pcie.core.utils import PcieId
 
 from .bridge_regs import BridgeRegs
+from .flush import FlushModel
 from .tlp_fields import (
     CLS_P, CLS_NP, CLS_CPL, CLS_NAMES, HDR_MOD, DATA_MOD,
     MSG_RT_RC, MSG_RT_ADDR, MSG_RT_ID, MSG_RT_LOCAL,
@@ -90,6 +91,7 @@ class SwitchModel:
     def __init__(self, log=None):
         self.log = log
         self.counters = {}
+        self.flush = None
         self.reset()
 
     # -------------------------------------------------------------------------
@@ -110,15 +112,20 @@ class SwitchModel:
         self.nonposted = {}
         self.history = []
         self.counters = {reason: [0] * NUM_PORTS for reason in COUNTER_REASONS}
+        if self.flush is None:
+            self.flush = FlushModel(self)
+        self.flush.reset()
 
     def link_down(self, port):
         self.link[port] = False
         self.consumed[port] = [[0, 0] for _ in range(3)]
         self.unclassified[port] = []
         self.limits[port] = [None] * 3
+        self.flush.link_down(port)
 
     def link_up(self, port):
         self.link[port] = True
+        self.flush.link_up(port)
 
     def set_credit_limit(self, port, cls, hdr, data):
         """Advertised limit of a class, used to predict receiver overflow."""
@@ -135,6 +142,8 @@ class SwitchModel:
         """Predict the outcome of one TLP received whole on a port."""
         tlp = bytes(tlp)
         assert len(tlp) % 4 == 0, f"port {port}: TLP of {len(tlp)} bytes is not whole dwords"
+        if self.flush.discarding(port):
+            return self._log(port, tlp, Outcome("drop", reason="core reset"))
         hdr = decode(tlp)
         seq = self.rx_seq[port]
         self.rx_seq[port] += 1
@@ -160,8 +169,18 @@ class SwitchModel:
         credit = (port, hdr.cls) + need
         if hdr.ep:
             self.counters["poisoned"][port] += 1
-        outcome = self._route(port, hdr, tlp, seq, credit)
+        outcome = self._route_snapshot(port, hdr, tlp, seq, credit)
         return self._log(port, tlp, outcome)
+
+    def _route_snapshot(self, port, hdr, tlp, seq, credit):
+        """Route with the link states of the TLP's snapshot, then flush it if its port fell since."""
+        real = self.link
+        self.link, unsure = self.flush.view(port)
+        try:
+            outcome = self._route(port, hdr, tlp, seq, credit)
+        finally:
+            self.link = real
+        return self.flush.routed(port, outcome, real, unsure)
 
     def _log(self, port, tlp, outcome):
         self.history.append((port, outcome))
@@ -507,7 +526,7 @@ class SwitchModel:
             cpl = self._completion(hdr, completer, CplStatus.SC)
             care = None
         else:
-            value, mask = bridge.read(hdr.register)
+            value, mask = self.flush.register(index, hdr.register) or bridge.read(hdr.register)
             cpl = self._completion(hdr, completer, CplStatus.SC, struct.pack("<L", value))
             care = b"\xff" * 12 + struct.pack("<L", mask)
         expect = self._add(port, port, seq, CLS_CPL, hdr.ro, bytes(cpl.pack()), care, "config", credit, tlp)

@@ -80,6 +80,8 @@ class LinkModel:
         self.partner_init = {0: (32, 512), 1: (16, 64), 2: (32, 512)}
         self.ack_delay = (0, 2)
         self.hold_down = False
+        self.drop_cycles = 0
+        self.drop_at = None
         self.partner = None
 
         # Hooks
@@ -92,11 +94,17 @@ class LinkModel:
         self._clear()
         self.up_cycle = -1
         self.up_count = 0
+        self.down_cycle = -1
+        self.down_count = 0
+        self.enable_seen = 0
+        self.enable_rise = -1
+        self.enable_fall = -1
+        self.hot_reset_seen = 0
+        self.hot_reset_cycles = 0
 
     def _clear(self):
         self.state = DOWN
         self.timer = 0
-        self.enable_seen = 0
         self.events = []
         self.init_queue = []
         self.req_seen = 0
@@ -116,6 +124,16 @@ class LinkModel:
     @property
     def up(self) -> bool:
         return self.state == UP
+
+    def drop(self, cycles: int = 1, train_cycles: int | None = None, at: int | None = None):
+        """Surprise link-down in the next cycle, or in cycle at, for at least a number of cycles.
+
+        The link then returns as soon as link_enable allows, after
+        train_cycles of training (the default when None).
+        """
+        self.drop_at = (at, max(cycles, 1))
+        if train_cycles is not None:
+            self.train_cycles = train_cycles
 
     def gate(self, tlp: bytes) -> bool:
         """Partner side: a TLP may go to the core only within the core's credits."""
@@ -168,11 +186,20 @@ class LinkModel:
     # Per-cycle
     # -------------------------------------------------------------------------
     def drive(self, cycle: int, in_reset: bool):
-        enabled = self.enable_seen and not self.hold_down
+        if self.drop_at is not None and (self.drop_at[0] is None or cycle >= self.drop_at[0]):
+            self.drop_cycles = self.drop_at[1]
+            self.drop_at = None
+        enabled = self.enable_seen and not self.hold_down and not self.drop_cycles
+        if self.drop_cycles:
+            self.drop_cycles -= 1
 
         if self.state != DOWN and not enabled:
+            was_up = self.state == UP
             self._clear()
             self.link_up_pin.set(0)
+            if was_up:
+                self.down_cycle = cycle
+                self.down_count += 1
             if self.on_link_down is not None:
                 self.on_link_down(self.port)
         elif self.state == DOWN and enabled:
@@ -244,9 +271,16 @@ class LinkModel:
         self.updfc_ack.set(ack)
 
     def sample(self, cycle: int):
+        # Hot reset holds the link in reset, so it acts as link_enable low
         enable = self.link_enable.read()
-        if self.hot_reset is not None and self.hot_reset.read():
+        self.hot_reset_seen = self.hot_reset.read() if self.hot_reset is not None else 0
+        if self.hot_reset_seen:
+            self.hot_reset_cycles += 1
             enable = 0
+        if enable and not self.enable_seen:
+            self.enable_rise = cycle
+        elif self.enable_seen and not enable:
+            self.enable_fall = cycle
         self.enable_seen = enable
 
         # Partner credits now visible to the core

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_reset.py : block reset under traffic
+# test_reset.py : block, port and upstream resets under traffic
 # =============================================================================
 
 import random
@@ -7,8 +7,10 @@ import random
 import cocotb
 from cocotbext.pcie.core.utils import PcieId
 
+from model.tlp_fields import CLS_NP, CLS_P
 from tb.bench import HOST_BASE, raw_bench, requester
-from tb.pcie import UP_BUS, configure_switch, mem_window, mem_write
+from tb.pcie import UP_BUS, configure_switch, mem_read, mem_window, mem_write
+from test_link_down import bounce, flush_bench, hold_at_zero, read_counters, recover
 
 DOWN = (1, 2, 3, 4)
 
@@ -142,3 +144,181 @@ async def test_reset_config_first(dut):
     bus = await env.config.config_read(PcieId(UP_BUS, 0, 0), 0x18)
     assert bus & 0xFFFFFF == UP_BUS | 2 << 8 | 8 << 16, f"bus numbers read back as {bus:#x}"
     env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Link-down, hot reset and Link Disable of one port or of all
+# -----------------------------------------------------------------------------
+REG_BRIDGE_CONTROL = 0x3C
+REG_LINK_CONTROL   = 0x60
+SECONDARY_RESET    = 1 << 22                     # Bridge Control bit 6
+LINK_DISABLE       = 1 << 4
+HOT_RESET_HOLD     = 300
+
+
+def queue_first_access(env, ports) -> dict:
+    """One write per port, waiting on a link that is down, to be taken in its first link_up cycle."""
+    offers = {}
+    for port in ports:
+        if port == 0:
+            data = mem_write(mem_window(1)[0] + 0x80, bytes(8), requester(0), tag=0xE0)
+        else:
+            data = mem_write(HOST_BASE + 0x80 * port, bytes(8), requester(port), tag=0xE0 + port)
+        offers[port] = env.send(port, data)
+    return offers
+
+
+def check_first_access(env, offers: dict):
+    for port, offer in offers.items():
+        up_cycle = env.ports[port].link.up_cycle
+        assert offer.accepted == up_cycle, (
+            f"port {port}: a write waiting for link_up was accepted in cycle {offer.accepted}, "
+            f"link_up rose in {up_cycle}")
+
+
+async def wait_links(env, ports, up: bool, limit: int = 20_000):
+    state = "up" if up else "down"
+    await env.wait_until(lambda: all(env.ports[port].up == up for port in ports), limit, f"links {ports} {state}")
+
+
+async def flush_some(env, port: int):
+    """Writes and a read wait for a starved port whose link then falls, so its flush counters move."""
+    holds = [await hold_at_zero(env, port, cls) for cls in (CLS_P, CLS_NP)]
+    base = mem_window(port)[0]
+    for index in range(3):
+        env.send(0, mem_write(base + 0x100 * index, bytes(32), requester(0), tag=0x50 + index))
+    env.send(0, mem_read(base, 32, requester(0), tag=0x58))
+    await env.cycles(200)
+    await bounce(env, port, holds)
+    await env.drain(limit=20_000)
+
+
+@cocotb.test()
+async def test_reset_port_link_down(dut):
+    """Each downstream port's link falls alone, then in mid-traffic, and is used in its first link_up cycle."""
+    env = await flush_bench(dut, watchdog=300_000)
+    for port in DOWN:
+        # Alone, on an idle switch
+        link = env.ports[port].link
+        link.hold_down = True
+        await wait_links(env, [port], up=False)
+        offers = queue_first_access(env, [port])
+        await env.cycles(random.randint(5, 50))
+        link.hold_down = False
+        await wait_links(env, [port], up=True)
+        await env.cycles(2)
+        check_first_access(env, offers)
+        await env.drain(limit=20_000)
+
+        # In mid-traffic
+        traffic(env, 60)
+        await env.cycles(random.randint(50, 500))
+        link.hold_down = True
+        await wait_links(env, [port], up=False)
+        offers = queue_first_access(env, [port])
+        await env.cycles(random.randint(5, 200))
+        link.hold_down = False
+        await wait_links(env, [port], up=True)
+        await env.cycles(2)
+        check_first_access(env, offers)
+        initial = [tuple(values) for values in link.core_initial]
+        assert initial == INITIAL_CREDITS[port], f"port {port} advertised {initial} after link-down"
+        await env.drain(limit=60_000)
+    await recover(env)
+
+
+@cocotb.test()
+async def test_reset_upstream_link_down(dut):
+    """Upstream link-down in mid-traffic resets the core but its sticky counters, with hot reset downstream."""
+    env = await flush_bench(dut, watchdog=300_000)
+    await flush_some(env, 2)
+    before = await read_counters(env, 2)
+    assert before[0] >= 3 and before[1] >= 1, f"bridge 2 flush counters read {before} before the reset"
+
+    traffic(env, 200)
+    await env.cycles(random.randint(100, 400))
+    downs = [agent.link.down_count for agent in env.ports]
+    hot = [agent.link.hot_reset_cycles for agent in env.ports]
+    link = env.ports[0].link
+    link.hold_down = True
+    await wait_links(env, range(5), up=False, limit=200)
+    offers = queue_first_access(env, [0])
+    await env.cycles(40)
+    for port in DOWN:
+        assert env.ports[port].link.down_count > downs[port], f"port {port} link stayed up through the core reset"
+        assert env.ports[port].link.hot_reset_cycles > hot[port], f"port {port} hot_reset never rose"
+    link.hold_down = False
+    await wait_links(env, range(5), up=True)
+    await env.cycles(2)
+    check_first_access(env, offers)
+    check_initial_credits(env)
+
+    # Configuration is back at its reset values, the counters are not
+    await env.drain(limit=20_000)
+    bus = await env.config.config_read(PcieId(UP_BUS, 0, 0), 0x18)
+    assert bus & 0xFFFFFF == 0, f"upstream bridge bus numbers read {bus:#x} after the reset"
+    await configure_switch(env.config)
+    after = await read_counters(env, 2)
+    assert after == before, f"bridge 2 flush counters read {after}, {before} before the upstream link-down"
+    traffic(env, 100)
+    await env.drain(limit=60_000)
+    await recover(env)
+
+
+async def hot_reset_round(env, bridge: int, ports, register: int, value: int, what: str):
+    """Set a control bit, hold it in mid-traffic, clear it, and use each port in its first link_up cycle."""
+    traffic(env, 100)
+    await env.cycles(random.randint(50, 300))
+    hot = [agent.link.hot_reset_cycles for agent in env.ports]
+    others = [port for port in range(5) if port not in ports]
+    bridge_pcie = PcieId(UP_BUS, 0, 0) if bridge == 0 else PcieId(2, bridge - 1, 0)
+    await env.config.config_write(bridge_pcie, register, value)
+    await wait_links(env, ports, up=False, limit=500)
+    offers = queue_first_access(env, ports)
+    await env.cycles(HOT_RESET_HOLD)
+    assert all(not env.ports[port].up for port in ports), f"a link returned while {what} was set"
+    assert all(env.ports[port].up for port in others), f"{what} took down a link of ports {others}"
+    for port in DOWN:
+        rose = env.ports[port].link.hot_reset_cycles > hot[port]
+        wanted = register == REG_BRIDGE_CONTROL and port in ports
+        assert rose == wanted, f"port {port} hot_reset {'rose' if rose else 'stayed low'} under {what}"
+    await env.config.config_write(bridge_pcie, register, 0)
+    await wait_links(env, ports, up=True)
+    await env.cycles(2)
+    check_first_access(env, offers)
+    await env.drain(limit=60_000)
+
+
+@cocotb.test()
+async def test_reset_secondary_bus_reset(dut):
+    """Secondary Bus Reset of a downstream bridge, then of the upstream bridge, in mid-traffic."""
+    env = await flush_bench(dut, watchdog=300_000)
+    await hot_reset_round(env, 3, [3], REG_BRIDGE_CONTROL, SECONDARY_RESET, "bridge 3 Secondary Bus Reset")
+    await hot_reset_round(env, 0, list(DOWN), REG_BRIDGE_CONTROL, SECONDARY_RESET,
+                          "upstream bridge Secondary Bus Reset")
+    await recover(env)
+
+
+@cocotb.test()
+async def test_reset_link_disable(dut):
+    """Link Disable of each downstream bridge in mid-traffic holds its link down until cleared."""
+    env = await flush_bench(dut, watchdog=300_000)
+    for port in DOWN:
+        await hot_reset_round(env, port, [port], REG_LINK_CONTROL, LINK_DISABLE, f"bridge {port} Link Disable")
+    await recover(env)
+
+
+@cocotb.test()
+async def test_reset_block_clears_counters(dut):
+    """A block reset clears the sticky flush counters, which an upstream link-down keeps."""
+    env = await flush_bench(dut, watchdog=200_000)
+    await flush_some(env, 1)
+    counts = await read_counters(env, 1)
+    assert counts[0] >= 3 and counts[1] >= 1, f"bridge 1 flush counters read {counts}"
+    await env.block_reset()
+    await env.wait_link_up()
+    await env.cycles(1)
+    await configure_switch(env.config)
+    counts = await read_counters(env, 1)
+    assert counts == (0, 0), f"bridge 1 flush counters read {counts} after a block reset"
+    await recover(env)
