@@ -33,6 +33,20 @@ missing and that every non-posted request was forwarded or answered exactly
 once, and the credit check confirms that every port's advertised window came
 back whole. The model has its own pure-Python self-checks.
 
+The model flushes a downstream port when its link falls. Each TLP held
+for the port is dropped and counted, or, for a request, answered by one UR
+completion from the port's bridge on the requester's port, ordered behind
+the posted TLPs received earlier on the flushed port. A TLP routed by a
+snapshot that saw the port up is flushed when it arrives later. The interface
+specification does not give the cycle in which the snapshot is taken, so a
+link that falls from one cycle before a TLP's header beat to four cycles after
+it may be seen either way: the TLP is then accepted as flushed or as
+unsupported, and the flush counters are checked against the range this
+allows. The model's upstream link-down discards everything queued, resets
+the bridges except the sticky counters, and ignores each port's received
+TLPs until its link has come up again. A link that comes up while credits of
+TLPs received on its previous link are still held fails the test.
+
 Every simulation has a cycle watchdog, so a hang fails by cycle count. Seeds
 are fixed (``SEED``, default 1).
 
@@ -83,7 +97,20 @@ Module                   Contents
 ``test_targets``         First target, first target after a burst of one-dword writes,
                          idle latency in both directions, InitFC values of every port
 ``test_reset``           Block reset in mid-traffic, repeated resets at random points,
-                         a configuration write as the first TLP after reset
+                         a configuration write as the first TLP after reset. Each
+                         downstream link-down alone and in mid-traffic, upstream
+                         link-down, Secondary Bus Reset of a downstream bridge and of
+                         the upstream bridge, Link Disable of every downstream bridge,
+                         each followed by a TLP taken in the first link_up cycle.
+                         Sticky flush counters kept by the upstream link-down and
+                         cleared by a block reset
+``test_link_down``       Surprise link-down of every downstream port with all three
+                         classes queued, a starved port whose link returns at once,
+                         TLPs cut in mid-transmission and mid-reception, TLPs routed
+                         0 to 12 cycles before the link falls, a link bounce with the
+                         posted window spent, and counterexamples 3 to 8 of the
+                         ordering models. Each ends with the flush counters read back
+                         and a run at port 0's full rate
 ``test_reads``           Reads in every direction, 32- and 64-bit, 1 to 512 bytes,
                          completions split by the completer so that multi-completion
                          reads interleave across ports, with and without backpressure
@@ -186,6 +213,46 @@ AR-05 ``test_pair_link_rate``,                 256-byte writes from port 0 to th
                                                credits, returns checked as for AR-03
 ===== ======================================== ==============================================
 
+The findings of the link-down flush and the counterexamples of the ordering
+models that need it are covered as the following table shows.
+
+====== ============================================ ==========================================
+ID     Test                                         Stimulus and check
+====== ============================================ ==========================================
+DR-06  ``test_link_down_mid_transmission``          A 512-byte write and completion cut after
+                                                    1 to 30 transmit beats, a read and a
+                                                    converted configuration write stalled on
+                                                    the stream, on every downstream port. A
+                                                    write and a completion cut in reception
+DR-09  ``test_link_down_starved_returns_at_once``   Port 3, then port 1, starved of all three
+                                                    classes with at least 30 TLPs queued. The
+                                                    link model drops for one cycle and trains
+                                                    again at once, so only link_enable holds
+                                                    it down
+SR-1   ``test_link_bounce_posted_window_spent``     Port 3's posted window spent by writes
+                                                    held behind port 0's posted credits. The
+                                                    link stays down 1,000 cycles until they
+                                                    leave, then comes back with InitFC only
+SR-2   ``test_link_down_routed_before_fall``        A read, a write and a completion from
+                                                    port 0, with the link of port 2 or 4
+                                                    falling 0 to 12 cycles after each is taken
+DR-04, ``test_cx7_ur_credit_to_requester``          Port 0's non-posted limit grows by one
+SR-4                                                when the UR completion leaves, and not
+                                                    before. Port 3 presents its initial limits
+CX-3   ``test_cx3_cut_posted_counted_once``         Counterexample 3 of the ordering models
+CX-4   ``test_cx4_dropped_posted_counted``          Counterexample 4
+CX-5   ``test_cx5_ur_behind_posted``                Counterexample 5
+CX-6   ``test_cx6_ur_after_later_posted``           Counterexample 6
+CX-8   ``test_cx8_flush_behind_ingress``            Counterexample 8, with writes of 4, 128
+                                                    and 512 bytes
+====== ============================================ ==========================================
+
+Every test of ``test_link_down`` also checks exactly one answer per request,
+the partner's credits, each bridge's Flush Drop and Flush UR against the
+model, and ends with 5,000 cycles of 256-byte writes at port 0's full rate,
+which must see no credit stall and at least 99% of the link, and with every
+credit window whole.
+
 6. Mutants
 ==========
 
@@ -209,16 +276,5 @@ without a testbench of its own.
 The following tests belong to parts that are not built yet, and are planned
 as listed.
 
-* Link-down of each downstream port with mixed classes queued, at random
-  points of traffic, including a starved port whose link returns at once
-  (DR-06, DR-09).
-* A link bounce with the port's posted window spent by writes still stored:
-  the new link must see only its InitFC credits (SR-1).
-* A read routed to a port in the cycle before its link falls: it must get
-  exactly one UR completion, and a write routed the same way must be dropped
-  and counted (SR-2).
-* The UR completion of a flushed read ordered behind earlier writes from the
-  flushed port, with its credit returned to the requester, and each
-  counterexample of the ordering models that needs the flush (SR-4).
 * Broadcast messages followed by posted and non-posted TLPs to every port
   (DR-02).

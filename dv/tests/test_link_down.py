@@ -91,14 +91,49 @@ def partner_of(env, port: int) -> dict:
     return env.ports[port].link.partner_init
 
 
+def port_report(env) -> str:
+    """Link, enable and queue state of every port, for a time-out message."""
+    lines = []
+    for agent in env.ports:
+        link = agent.link
+        pending = env.model.pending[agent.port]
+        kinds = {cls: sum(1 for item in pending if item.cls == cls) for cls in range(3)}
+        core = [counter.available() if counter is not None else None for counter in link.core_view]
+        partner = [counter.available() if counter is not None else None for counter in link.partner_view]
+        lines.append(f"port {agent.port}: link {link.state}, link_enable {link.enable_seen} (rose {link.enable_rise}, "
+                     f"fell {link.enable_fall}), {kinds} expected (P, NP, CPL), credits held "
+                     f"{env.model.outstanding[agent.port]}, {len(agent.source.queue)} waiting to be sent, "
+                     f"{agent.sink.sent_tlps} transmitted, tx_valid {agent.sink.valid.read()}, "
+                     f"core credits left {core}, partner credits left {partner}")
+    return "\n  ".join(lines)
+
+
+async def wait_for(env, predicate, limit: int, what: str):
+    start = env.cycle
+    while not predicate():
+        if env.cycle - start > limit:
+            env.error(f"timeout after {limit} cycles waiting for {what}:\n  {port_report(env)}")
+        await env.cycles(1)
+
+
 async def wait_up(env, port: int, limit: int = LINK_LIMIT):
-    await env.wait_until(lambda: env.ports[port].up, limit, f"port {port} link to return")
+    start = env.cycle
+    while not env.ports[port].up:
+        if env.cycle - start > limit:
+            env.error(f"port {port} link did not return within {limit} cycles:\n  {port_report(env)}")
+        await env.cycles(1)
+
+
+async def settle(env, limit: int = 40_000):
+    """Wait for every expected TLP, reporting each port's state if one is missing."""
+    await wait_for(env, env.idle, limit, "every expected TLP to leave the switch")
+    await env.drain(limit=limit)
 
 
 async def wait_sent(env, port: int, count: int, limit: int = 5000):
     sink = env.ports[port].sink
     target = sink.sent_tlps + count
-    await env.wait_until(lambda: sink.sent_tlps >= target, limit, f"{count} TLPs on port {port}")
+    await wait_for(env, lambda: sink.sent_tlps >= target, limit, f"{count} TLPs on port {port}")
 
 
 # -----------------------------------------------------------------------------
@@ -261,7 +296,7 @@ async def fall(env, port: int, holds=(), down_cycles: int = 1, train_cycles: int
     """Drop a port's link and forget the updates its holds kept, before the link can return."""
     link = env.ports[port].link
     link.drop(down_cycles, train_cycles)
-    await env.wait_until(lambda: not link.up, 100, f"port {port} link to drop")
+    await wait_for(env, lambda: not link.up, 100, f"port {port} link to drop")
     for hold in holds:
         release(hold, link_fell=True)
     return link.down_cycle
@@ -308,16 +343,16 @@ async def recover(env, full_rate: bool = True):
     A cell or credit lost by a flush shows as a credit stall of port 0, a
     short rate, or a window that does not come back whole.
     """
-    await env.drain(limit=40_000)
+    await settle(env)
     for port in DOWN:
         if partner_of(env, port) != DEFAULT_PARTNER:
             partner_of(env, port).update(DEFAULT_PARTNER)
             await bounce(env, port)
-    await env.drain(limit=10_000)
+    await settle(env, 10_000)
     await check_all_counters(env)
     if full_rate:
         await full_rate_run(env)
-    await env.drain(limit=40_000)
+    await settle(env)
     await env.cycles(300)
     env.finish()
     check_credits(env)
@@ -337,7 +372,7 @@ async def full_rate_run(env, cycles: int = FULL_RATE_CYCLES):
 
     accepted = source.accepted_tlps
     top_up()
-    await env.wait_until(lambda: source.accepted_tlps > accepted, 2000, "the first full-rate write")
+    await wait_for(env, lambda: source.accepted_tlps > accepted, 2000, "the first full-rate write")
     start = (env.cycle, source.accepted_tlps, source.accepted_bytes, source.credit_stalls)
     while env.cycle - start[0] < cycles:
         top_up()
@@ -490,7 +525,7 @@ async def test_link_down_mid_transmission(dut):
                 sink.backpressure = 1.0
             state = drop_after_tx_beats(env, port, beats, stalled)
             env.send(0, tlp)
-            await env.wait_until(lambda: state["cycle"] >= 0 and not env.ports[port].up, 5000,
+            await wait_for(env, lambda: state["cycle"] >= 0 and not env.ports[port].up, 5000,
                                  f"{name} to reach port {port}")
             sink.backpressure = 0.0
             flushed = env.model.flush.flushed[port]
@@ -506,7 +541,7 @@ async def test_link_down_mid_transmission(dut):
                     completion(PcieId(0, 0, 0), 0x31, 512, completer=requester(port))):
             offer = env.send(port, tlp)
             drop_after_rx_beats(env, port, offer, random.randint(1, 30))
-            await env.wait_until(lambda: not env.ports[port].up, 5000, f"port {port} link to drop in reception")
+            await wait_for(env, lambda: not env.ports[port].up, 5000, f"port {port} link to drop in reception")
             await wait_up(env, port)
         env.send(0, mem_write(base + 0x3000, payload(port, 256), requester(0), tag=0x32))
         env.send(port, mem_write(HOST_BASE + 0x200, payload(port, 256), requester(port), tag=0x33))
@@ -536,7 +571,7 @@ async def test_link_down_routed_before_fall(dut):
                 def fall(offer, offset=offset):
                     link.drop(1, train_cycles=0, at=offer.accepted + 1 + offset)
                 env.send(0, tlp, on_accept=fall)
-                await env.wait_until(lambda: not link.up, 2000, f"port {port} link to fall")
+                await wait_for(env, lambda: not link.up, 2000, f"port {port} link to fall")
                 await wait_up(env, port)
                 await env.drain(limit=20_000)
         env.log.info(f"port {port}: flush counters in doubt "
@@ -558,7 +593,7 @@ async def test_link_bounce_posted_window_spent(dut):
     source = env.ports[port].source
     for index in range(40):
         env.send(port, mem_write(HOST_BASE + 0x200 * index, payload(index, 256), requester(port), tag=index))
-    await env.wait_until(lambda: source.credit_stalls > 0, 20_000, "port 3's posted window to be spent")
+    await wait_for(env, lambda: source.credit_stalls > 0, 20_000, "port 3's posted window to be spent")
     await env.cycles(600)
     stored = len(env.model.pending[0])
     window = env.ports[port].link.core_view[CLS_P].available()
@@ -567,7 +602,7 @@ async def test_link_bounce_posted_window_spent(dut):
     # The link falls and tries to return at once, which the core must refuse
     link = env.ports[port].link
     link.drop(1, train_cycles=0)
-    await env.wait_until(lambda: not link.up, 100, "port 3 link to drop")
+    await wait_for(env, lambda: not link.up, 100, "port 3 link to drop")
     fall = env.cycle
     await env.cycles(HELD_CYCLES)
     assert not link.up, f"port {port} link came back in cycle {link.up_cycle} while its writes were still stored"
@@ -595,7 +630,7 @@ async def test_cx3_cut_posted_counted_once(dut):
     env = await flush_bench(dut)
     state = drop_after_tx_beats(env, 3, 8)
     env.send(1, mem_write(mem_window(3)[0], payload(1, 512), requester(1), tag=1))
-    await env.wait_until(lambda: state["cycle"] >= 0, 5000, "the write to be cut on port 3")
+    await wait_for(env, lambda: state["cycle"] >= 0, 5000, "the write to be cut on port 3")
     await wait_up(env, 3)
 
     hold = await hold_at_zero(env, 3, CLS_P)
@@ -620,7 +655,7 @@ async def test_cx4_dropped_posted_counted(dut):
     assert env.model.counters["flush_drop"][3] == 1
 
     offer = env.send(1, mem_read(mem_window(3)[0], 64, requester(1), tag=2))
-    await env.wait_until(lambda: offer.accepted >= 0, 2000, "the read to be taken")
+    await wait_for(env, lambda: offer.accepted >= 0, 2000, "the read to be taken")
     await wait_sent(env, 3, 1, limit=2000)
     await recover(env)
 
@@ -646,7 +681,7 @@ async def ur_behind_write(env, later_write: bool):
     await wait_up(env, 3)
     if later_write:
         env.send(3, mem_write(HOST_BASE + 0x200, payload(6, 64), requester(3), tag=7))
-        await env.wait_until(lambda: not [item for item in env.model.pending[0] if item.cls == CLS_P], 5000,
+        await wait_for(env, lambda: not [item for item in env.model.pending[0] if item.cls == CLS_P], 5000,
                              "both writes to leave port 0")
         await env.cycles(300)
         assert any(item.kind == "ur" for item in env.model.pending[0]), "the UR completion left without credits"
@@ -685,9 +720,9 @@ async def test_cx7_ur_credit_to_requester(dut):
     limits3 = [tuple(probe.read() for probe in pair) for pair in env.ports[3].link.limits]
     link = env.ports[3].link
     link.hold_down = True
-    await env.wait_until(lambda: not link.up, 100, "port 3 link to drop")
+    await wait_for(env, lambda: not link.up, 100, "port 3 link to drop")
     release(hold, link_fell=True)
-    await env.wait_until(lambda: departures, 5000, "the UR completion on port 0")
+    await wait_for(env, lambda: departures, 5000, "the UR completion on port 0")
     cycle, at_end = departures[0]
     assert decode(env.received(0)[-1].data).status == 1, "the TLP on port 0 is not a UR completion"
     assert at_end == before, f"port 0's non-posted limit moved before the UR completion left ({before} to {at_end})"
@@ -717,7 +752,7 @@ async def test_cx8_flush_behind_ingress(dut):
             link.drop(1, at=offer.accepted + 1)
         env.send(3, mem_write(HOST_BASE + 0x400 * index, payload(index, size), requester(3), tag=0x10 + index),
                  on_accept=drop_next)
-        await env.wait_until(lambda: not link.up, 2000, "port 3 link to fall")
+        await wait_for(env, lambda: not link.up, 2000, "port 3 link to fall")
         release(requests, link_fell=True)
         await env.cycles(HELD_CYCLES)
         assert any(item.kind == "ur" for item in env.model.pending[0]), "the UR completion passed the held write"

@@ -154,6 +154,24 @@ REG_LINK_CONTROL   = 0x60
 SECONDARY_RESET    = 1 << 22                     # Bridge Control bit 6
 LINK_DISABLE       = 1 << 4
 HOT_RESET_HOLD     = 300
+CORE_RESET_CYCLES  = 8
+
+
+def watch_core_reset(env):
+    """Check every port's streams as in reset for the 8 cycles after port 0's link falls.
+
+    rx_ready must then be low, and a transmit beat stalled when the reset
+    starts may be withdrawn.
+    """
+    upstream = env.ports[0].link
+    for agent in env.ports:
+        original = agent.sample
+
+        def sample(cycle, in_reset, original=original):
+            fell = upstream.down_cycle
+            inside = fell >= 0 and fell < cycle <= fell + CORE_RESET_CYCLES
+            original(cycle, in_reset or inside)
+        agent.sample = sample
 
 
 def queue_first_access(env, ports) -> dict:
@@ -172,8 +190,8 @@ def check_first_access(env, offers: dict):
     for port, offer in offers.items():
         up_cycle = env.ports[port].link.up_cycle
         assert offer.accepted == up_cycle, (
-            f"port {port}: a write waiting for link_up was accepted in cycle {offer.accepted}, "
-            f"link_up rose in {up_cycle}")
+            f"port {port}: a write waiting for link_up was offered in cycle {offer.start} and accepted in "
+            f"cycle {offer.accepted}, link_up rose in {up_cycle}")
 
 
 async def wait_links(env, ports, up: bool, limit: int = 20_000):
@@ -231,6 +249,7 @@ async def test_reset_port_link_down(dut):
 async def test_reset_upstream_link_down(dut):
     """Upstream link-down in mid-traffic resets the core but its sticky counters, with hot reset downstream."""
     env = await flush_bench(dut, watchdog=300_000)
+    watch_core_reset(env)
     await flush_some(env, 2)
     before = await read_counters(env, 2)
     assert before[0] >= 3 and before[1] >= 1, f"bridge 2 flush counters read {before} before the reset"
