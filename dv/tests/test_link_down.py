@@ -13,7 +13,7 @@ from model.harness import check_credits
 from model.tlp_fields import CLS_CPL, CLS_NP, CLS_P, decode, summary
 from tb.bench import HOST_BASE, requester
 from tb.env import UP_RATE, Env
-from tb.pcie import INTERNAL_BUS, RawConfig, configure_switch, mem_read, mem_window, mem_write, secondary_bus
+from tb.pcie import INTERNAL_BUS, UP_BUS, RawConfig, configure_switch, mem_read, mem_window, mem_write, secondary_bus
 from tb.starve import Pump, tap_tx
 from tb.stream import FRAMING_BYTES
 
@@ -24,6 +24,8 @@ DOWN             = (1, 2, 3, 4)
 DEFAULT_PARTNER  = {CLS_P: (32, 512), CLS_NP: (16, 64), CLS_CPL: (32, 512)}
 SMALL_PARTNER    = {CLS_P: (2, 0), CLS_NP: (2, 0), CLS_CPL: (2, 0)}
 DOWN_INITFC      = [(1, 32), (4, 2), (1, 32)]
+REG_DEVICE_CONTROL = 0x58
+DEVICE_CONTROL     = 0x2850                      # MPS and MRRS 512 bytes, Relaxed Ordering and No Snoop enabled
 REG_FLUSH_DROP   = 0x110
 REG_FLUSH_UR     = 0x114
 HOST_SPAN        = 0x4_0000
@@ -69,6 +71,19 @@ def config_write_type1(port: int, register: int, value: int, tag: int) -> bytes:
 # -----------------------------------------------------------------------------
 # Bench
 # -----------------------------------------------------------------------------
+async def set_payload_size(env):
+    """Max_Payload_Size 512 bytes on every bridge, as software sets it after enumeration."""
+    await env.config.config_write(PcieId(UP_BUS, 0, 0), REG_DEVICE_CONTROL, DEVICE_CONTROL)
+    for port in DOWN:
+        await env.config.config_write(bridge_id(port), REG_DEVICE_CONTROL, DEVICE_CONTROL)
+
+
+async def configure(env):
+    """The standard address map and payload size."""
+    await configure_switch(env.config)
+    await set_payload_size(env)
+
+
 async def flush_bench(dut, watchdog: int = 200_000, partner=None) -> Env:
     """Raw testbench with the model's flush following the stream headers.
 
@@ -82,7 +97,7 @@ async def flush_bench(dut, watchdog: int = 200_000, partner=None) -> Env:
     await env.start()
     await env.wait_link_up()
     env.config = RawConfig(env)
-    await configure_switch(env.config)
+    await configure(env)
     await env.drain(limit=5000)
     return env
 

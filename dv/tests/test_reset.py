@@ -9,8 +9,8 @@ from cocotbext.pcie.core.utils import PcieId
 
 from model.tlp_fields import CLS_NP, CLS_P
 from tb.bench import HOST_BASE, raw_bench, requester
-from tb.pcie import UP_BUS, configure_switch, mem_read, mem_window, mem_write
-from test_link_down import bounce, flush_bench, hold_at_zero, read_counters, recover
+from tb.pcie import UP_BUS, mem_read, mem_window, mem_write
+from test_link_down import bounce, configure, flush_bench, hold_at_zero, read_counters, recover, set_payload_size
 
 DOWN = (1, 2, 3, 4)
 
@@ -101,13 +101,14 @@ async def first_cycle_after_link_up(env):
 async def test_reset_mid_traffic(dut):
     """Block reset with traffic on all ports, then traffic again from a clean switch."""
     env = await raw_bench(dut)
+    await set_payload_size(env)
     check_initial_credits(env)
     env.set_backpressure(0.2)
     await reset_in_traffic(env, 400)
     await first_cycle_after_link_up(env)
 
     # Registers are back at reset values, so the unrouted writes above were dropped
-    await configure_switch(env.config)
+    await configure(env)
     traffic(env, 300)
     await env.drain(limit=100_000)
     env.finish()
@@ -117,6 +118,7 @@ async def test_reset_mid_traffic(dut):
 async def test_reset_repeated(dut):
     """Resets at random points of traffic, including during link training."""
     env = await raw_bench(dut)
+    await set_payload_size(env)
     for round_number in range(3):
         await reset_in_traffic(env, random.randrange(20, 600))
         if round_number == 1:
@@ -124,7 +126,7 @@ async def test_reset_repeated(dut):
             await env.cycles(random.randrange(3, 12))
             await env.block_reset()
         await env.wait_link_up()
-        await configure_switch(env.config)
+        await configure(env)
         traffic(env, 100)
         await env.drain(limit=100_000)
     env.finish()
@@ -276,7 +278,7 @@ async def test_reset_upstream_link_down(dut):
     await env.drain(limit=20_000)
     bus = await env.config.config_read(PcieId(UP_BUS, 0, 0), 0x18)
     assert bus & 0xFFFFFF == 0, f"upstream bridge bus numbers read {bus:#x} after the reset"
-    await configure_switch(env.config)
+    await configure(env)
     after = await read_counters(env, 2)
     assert after == before, f"bridge 2 flush counters read {after}, {before} before the upstream link-down"
     traffic(env, 100)
@@ -337,7 +339,7 @@ async def test_reset_block_clears_counters(dut):
     await env.block_reset()
     await env.wait_link_up()
     await env.cycles(1)
-    await configure_switch(env.config)
+    await configure(env)
     counts = await read_counters(env, 1)
     assert counts == (0, 0), f"bridge 1 flush counters read {counts} after a block reset"
     await recover(env)
