@@ -22,9 +22,6 @@ COUNTER_MAX    = 0xFFFF
 SNAPSHOT_BEFORE = 1                              # cycles before the header beat
 SNAPSHOT_AFTER  = 4                              # cycles after it
 
-# Completer ID bytes of a completion header on the stream
-COMPLETER_FREE = b"\xff" * 4 + b"\x00\x00" + b"\xff" * 6
-
 
 class FlushModel:
     """Flush of a downstream port at link-down, and the core reset at upstream link-down.
@@ -58,6 +55,7 @@ class FlushModel:
         self.discard_rx = set()
         self.discard_queued = set()
         self.flushed = [[] for _ in range(NUM_PORTS)]
+        self.alternatives = {}
         self.core_resets = 0
 
     def attach(self, env):
@@ -100,6 +98,8 @@ class FlushModel:
             return
         now = self._now()
         for expect in list(self.model.pending[port]):
+            if expect not in self.model.pending[port]:
+                continue
             header = getattr(expect, "header", None)
             unsure = now is not None and header is not None and header >= now - SNAPSHOT_AFTER
             self._flush_one(port, expect, unsure=unsure)
@@ -135,8 +135,13 @@ class FlushModel:
     def _discard(self, port):
         model = self.model
         for expect in list(model.pending[port]):
+            if expect not in model.pending[port]:
+                continue
             model.pending[port].remove(expect)
             model.nonposted.pop(expect.number, None)
+            other = self._forget_alternative(expect)
+            if other is not None and other in model.pending[other.egress]:
+                model.pending[other.egress].remove(other)
             source, cls, hdr, data = expect.credit
             held = model.outstanding[source][cls]
             held[0] -= hdr
@@ -192,6 +197,9 @@ class FlushModel:
         model = self.model
         model.pending[port].remove(expect)
         self.flushed[port].append(expect)
+        other = self._forget_alternative(expect)
+        if other is not None and other in model.pending[other.egress]:
+            model.pending[other.egress].remove(other)
         is_request = expect.cls == CLS_NP and expect.kind not in ("ur", "config")
         if is_request:
             self._answer(port, expect, unsure)
@@ -209,8 +217,7 @@ class FlushModel:
     def _answer(self, port, expect, unsure):
         model = self.model
         request = decode(expect.data)
-        completer = PcieId(model.bridges[UPSTREAM].sec_bus, port - 1, 0)
-        data = bytes(model._completion(request, completer, CplStatus.UR).pack())
+        data = self._ur(request, PcieId(model.bridges[UPSTREAM].sec_bus, port - 1, 0))
         requester_port = expect.source
         model.nonposted.pop(expect.number, None)
         if unsure:
@@ -225,13 +232,36 @@ class FlushModel:
             model._release(expect.credit)
             return
 
-        # Ordered behind every posted TLP received earlier on the flushed port,
-        # or only as an ingress UR completion when the snapshot is in doubt
-        if unsure:
-            source, seq, care = requester_port, expect.seq, COMPLETER_FREE
-        else:
-            source, seq, care = port, model.rx_seq[port] - 0.5, None
-        model._add(requester_port, source, seq, CLS_CPL, False, data, care, "ur", expect.credit, expect.data)
+        # Ordered behind every posted TLP received earlier on the flushed port
+        flush_ur = model._add(requester_port, port, model.rx_seq[port] - 0.5, CLS_CPL, False, data, None, "ur",
+                              expect.credit, expect.data)
+        if not unsure:
+            return
+
+        # Or, when the snapshot is in doubt, the ingress bridge's UR completion,
+        # which is ordered as any UR completion of the ingress
+        ingress = self._ur(request, model._completer(requester_port))
+        ingress_ur = model._add(requester_port, requester_port, expect.seq, CLS_CPL, False, ingress, None, "ur",
+                                expect.credit, expect.data)
+        self.alternatives[flush_ur.number] = ingress_ur
+        self.alternatives[ingress_ur.number] = flush_ur
+
+    def _ur(self, request, completer):
+        return bytes(self.model._completion(request, completer, CplStatus.UR).pack())
+
+    def _forget_alternative(self, expect):
+        other = self.alternatives.pop(expect.number, None)
+        if other is None:
+            return None
+        self.alternatives.pop(other.number, None)
+        self.model.nonposted.pop(other.number, None)
+        return other
+
+    def departed(self, expect):
+        """One of two alternative completions has left, so the other is no longer expected."""
+        other = self._forget_alternative(expect)
+        if other is not None and other in self.model.pending[other.egress]:
+            self.model.pending[other.egress].remove(other)
 
     # -------------------------------------------------------------------------
     # Registers

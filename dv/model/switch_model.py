@@ -230,6 +230,7 @@ class SwitchModel:
         self.departed[expect.egress].append(expect)
         self._release(expect.credit)
         self.nonposted.pop(expect.number, None)
+        self.flush.departed(expect)
 
     def check_credits(self, port, limits):
         """Compare quiescent advertised limits with the initial windows plus growth.

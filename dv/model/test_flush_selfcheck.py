@@ -109,3 +109,21 @@ def test_upstream_reset_keeps_counters(switch):
     assert model.flush.register(3, 0x110 >> 2) == (1, 0xFFFF_FFFF)
     model.reset()
     assert model.counters["flush_drop"][3] == 0
+
+
+def test_snapshot_in_doubt(switch):
+    model, board = switch
+    cycle = [100]
+    model.flush.clock = lambda: cycle[0]
+    model.flush.header_cycle[0] = 99
+    model.rx(0, tb.mem_read(PORT3_MEM, 4, tag=8))
+    model.link_down(3)
+    answers = [item for item in model.pending[0] if item.kind == "ur"]
+    assert len(answers) == 2
+    completers = {decode(item.data).completer_id for item in answers}
+    assert completers == {(tb.INTERNAL_BUS << 8) | (2 << 3), tb.UP_BUS << 8}
+    ingress = next(item for item in answers if decode(item.data).completer_id == tb.UP_BUS << 8)
+    board.tx(0, ingress.data)
+    assert not model.pending[0]
+    board.check_done()
+    assert model.flush.counter_range("flush_ur", 3) == (0, 1)

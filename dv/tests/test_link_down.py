@@ -35,6 +35,7 @@ WRITE_BYTES      = 256
 BACKLOG          = 8
 HELD_CYCLES      = 1000
 LINK_LIMIT       = 20_000
+QUIET_AFTER_UP   = 8
 
 
 def bridge_id(port: int) -> PcieId:
@@ -143,6 +144,14 @@ async def settle(env, limit: int = 40_000):
     """Wait for every expected TLP, reporting each port's state if one is missing."""
     await wait_for(env, env.idle, limit, "every expected TLP to leave the switch")
     await env.drain(limit=limit)
+
+
+async def send_taken(env, port: int, tlp: bytes, settle_cycles: int = 100):
+    """Send a TLP and wait until the core has taken it and a while after, so it is queued."""
+    offer = env.send(port, tlp)
+    await wait_for(env, lambda: offer.accepted >= 0, 5000, f"port {port} to take {summary(tlp)}")
+    await env.cycles(settle_cycles)
+    return offer
 
 
 async def wait_sent(env, port: int, count: int, limit: int = 5000):
@@ -447,8 +456,16 @@ class Mixed:
     def tick(self, cycle: int):
         if not self.running:
             return
+
+        # Nothing for the target while its link is down or has only just come
+        # up, because the interface specification leaves open whether a TLP
+        # arriving as the link comes up is routed to it
+        link = self.env.ports[self.target].link
+        target_up = link.up and cycle - link.up_cycle > QUIET_AFTER_UP
         for port in range(5):
             agent = self.env.ports[port]
+            if port != self.target and not target_up:
+                continue
             if agent.up and len(agent.source.queue) < 2 and random.random() < 0.3:
                 self._one(port)
 
@@ -645,7 +662,7 @@ async def test_cx3_cut_posted_counted_once(dut):
     env = await flush_bench(dut)
     state = drop_after_tx_beats(env, 3, 8)
     env.send(1, mem_write(mem_window(3)[0], payload(1, 512), requester(1), tag=1))
-    await wait_for(env, lambda: state["cycle"] >= 0, 5000, "the write to be cut on port 3")
+    await wait_for(env, lambda: state["cycle"] >= 0 and not env.ports[3].up, 5000, "the write to be cut on port 3")
     await wait_up(env, 3)
 
     hold = await hold_at_zero(env, 3, CLS_P)
@@ -663,8 +680,7 @@ async def test_cx4_dropped_posted_counted(dut):
     """Counterexample 4: a posted TLP flushed from port 3's list, then a read to port 3 is forwarded."""
     env = await flush_bench(dut)
     hold = await hold_at_zero(env, 3, CLS_P)
-    env.send(1, mem_write(mem_window(3)[0], payload(1, 64), requester(1), tag=1))
-    await env.cycles(200)
+    await send_taken(env, 1, mem_write(mem_window(3)[0], payload(1, 64), requester(1), tag=1))
     assert len(env.model.pending[3]) == 1, "the write is not waiting for port 3"
     await bounce(env, 3, [hold])
     assert env.model.counters["flush_drop"][3] == 1
@@ -681,9 +697,8 @@ async def ur_behind_write(env, later_write: bool):
     completions = await hold_at_zero(env, 0, CLS_CPL, avoid=3) if later_write else None
     requests = await hold_at_zero(env, 3, CLS_NP)
 
-    env.send(3, mem_write(HOST_BASE + 0x100, payload(5, 64), requester(3), tag=5))
-    env.send(0, mem_read(mem_window(3)[0], 64, requester(0), tag=6))
-    await env.cycles(200)
+    await send_taken(env, 3, mem_write(HOST_BASE + 0x100, payload(5, 64), requester(3), tag=5))
+    await send_taken(env, 0, mem_read(mem_window(3)[0], 64, requester(0), tag=6))
     await fall(env, 3, [requests])
     ur = [item for item in env.model.pending[0] if item.kind == "ur"]
     assert len(ur) == 1 and ur[0].source == 3, "the model made no UR completion behind port 3's write"
@@ -729,8 +744,7 @@ async def test_cx7_ur_credit_to_requester(dut):
     departures = []
     tap_tx(env, 0, lambda data: departures.append((env.cycle, nph.read())))
 
-    env.send(0, mem_read(mem_window(3)[0], 64, requester(0), tag=9))
-    await env.cycles(200)
+    await send_taken(env, 0, mem_read(mem_window(3)[0], 64, requester(0), tag=9))
     before = nph.read()
     limits3 = [tuple(probe.read() for probe in pair) for pair in env.ports[3].link.limits]
     link = env.ports[3].link
@@ -760,8 +774,7 @@ async def test_cx8_flush_behind_ingress(dut):
     for index, size in enumerate((4, 128, 512)):
         posted = await hold_at_zero(env, 0, CLS_P, avoid=3)
         requests = await hold_at_zero(env, 3, CLS_NP)
-        env.send(0, mem_read(mem_window(3)[0], 64, requester(0), tag=4 + index))
-        await env.cycles(200)
+        await send_taken(env, 0, mem_read(mem_window(3)[0], 64, requester(0), tag=4 + index))
 
         def drop_next(offer):
             link.drop(1, at=offer.accepted + 1)

@@ -10,7 +10,9 @@ from cocotbext.pcie.core.utils import PcieId
 from model.tlp_fields import CLS_NP, CLS_P
 from tb.bench import HOST_BASE, raw_bench, requester
 from tb.pcie import UP_BUS, mem_read, mem_window, mem_write
-from test_link_down import bounce, configure, flush_bench, hold_at_zero, read_counters, recover, set_payload_size
+from test_link_down import (
+    bounce, configure, flush_bench, hold_at_zero, read_counters, recover, send_taken, set_payload_size,
+)
 
 DOWN = (1, 2, 3, 4)
 
@@ -196,6 +198,13 @@ def check_first_access(env, offers: dict):
             f"cycle {offer.accepted}, link_up rose in {up_cycle}")
 
 
+async def senders_idle(env, *held):
+    """Every other port has sent what it had, so nothing arrives for a held port as its link returns."""
+    others = [port for port in range(5) if port not in held]
+    await env.wait_until(lambda: all(env.ports[port].source.idle() for port in others), 20_000,
+                         "the other ports to send their traffic")
+
+
 async def wait_links(env, ports, up: bool, limit: int = 20_000):
     state = "up" if up else "down"
     await env.wait_until(lambda: all(env.ports[port].up == up for port in ports), limit, f"links {ports} {state}")
@@ -207,8 +216,7 @@ async def flush_some(env, port: int):
     base = mem_window(port)[0]
     for index in range(3):
         env.send(0, mem_write(base + 0x100 * index, bytes(32), requester(0), tag=0x50 + index))
-    env.send(0, mem_read(base, 32, requester(0), tag=0x58))
-    await env.cycles(200)
+    await send_taken(env, 0, mem_read(base, 32, requester(0), tag=0x58))
     await bounce(env, port, holds)
     await env.drain(limit=20_000)
 
@@ -237,6 +245,7 @@ async def test_reset_port_link_down(dut):
         await wait_links(env, [port], up=False)
         offers = queue_first_access(env, [port])
         await env.cycles(random.randint(5, 200))
+        await senders_idle(env, port)
         link.hold_down = False
         await wait_links(env, [port], up=True)
         await env.cycles(2)
@@ -303,6 +312,7 @@ async def hot_reset_round(env, bridge: int, ports, register: int, value: int, wh
         rose = env.ports[port].link.hot_reset_cycles > hot[port]
         wanted = register == REG_BRIDGE_CONTROL and port in ports
         assert rose == wanted, f"port {port} hot_reset {'rose' if rose else 'stayed low'} under {what}"
+    await senders_idle(env, *ports)
     await env.config.config_write(bridge_pcie, register, 0)
     await wait_links(env, ports, up=True)
     await env.cycles(2)
