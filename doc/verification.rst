@@ -40,9 +40,11 @@ the posted TLPs received earlier on the flushed port. A TLP routed by a
 snapshot that saw the port up is flushed when it arrives later. The interface
 specification does not give the cycle in which the snapshot is taken, so a
 link that falls from one cycle before a TLP's header beat to four cycles after
-it may be seen either way: the TLP is then accepted as flushed or as
-unsupported, and the flush counters are checked against the range this
-allows. The model's upstream link-down discards everything queued, resets
+it may be seen either way. A request is then answered by either UR
+completion, the flush's from the port's bridge or the ingress bridge's, each
+with its own ordering, and the flush counters are checked against the range
+this allows. Tests send nothing to a port in the cycles around its link-up,
+where the same question arises. The model's upstream link-down discards everything queued, resets
 the bridges except the sticky counters, and ignores each port's received
 TLPs until its link has come up again. A link that comes up while credits of
 TLPs received on its previous link are still held fails the test.
