@@ -45,6 +45,7 @@ MODULE_COST = {
     "test_cfg_space": 200,
     "test_rc_enum": 60,
     "test_err_report": 150,
+    "test_link_down": 120,
 }
 
 # Small output files and -O1 keep the C++ build parallel and short, because the

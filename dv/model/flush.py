@@ -128,9 +128,8 @@ class FlushModel:
                 # cycles, and a TLP may still end on it before then
                 self.discard_queued.add(port)
         self.discard_rx = set(range(NUM_PORTS))
-        for bridge in model.bridges:
-            bridge.reset()
-        model.captured_bus = 0
+        model.bridges_core_reset()
+        model.errors.core_reset()
 
     def _discard(self, port):
         model = self.model

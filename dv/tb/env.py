@@ -106,6 +106,7 @@ class Env:
             from model.scoreboard import Scoreboard
             from model.switch_model import SwitchModel
             self.model = SwitchModel(log=self.log)
+            self.model.flush.attach(self)
             self.scoreboard = Scoreboard(self.model, log=self.log)
 
         self.rx_log = []

@@ -262,6 +262,7 @@ class StreamSink:
     def abandon(self):
         self.parts = None
         self.stalled = None
+        self.first_valid = -1
 
     def _error(self, text: str):
         self.on_error(f"port {self.port} tx: {text}")
