@@ -88,9 +88,11 @@ The findings are listed in the following table.
        so the flush freed another TLP's cells.
      - critical
      - The egress frees the head cell only when the last beat is accepted.
-     - Egress unit tests ``test_idle_latency`` and ``test_head_free_starved``
-       (head freed after the last beat). Link-down in mid-transmission with the
-       flush is not built yet.
+     - Egress unit tests ``test_idle_latency``, ``test_head_free_starved``
+       and the flush cases (head freed after the last beat, or kept for the
+       UR completion); ``test_link_down_mid_transmission`` and
+       ``test_cx3_cut_posted_counted_once`` with the cell conservation
+       assertions.
    * - DR-07
      - A block reset with the links up cleared partner credits with no InitFC
        coming, and the core's limits restarted while the partner's consumed
@@ -98,8 +100,9 @@ The findings are listed in the following table.
      - critical
      - Each port's link-enable holds the link layer in DL_Inactive during
        reset, so both sides restart from InitFC.
-     - ``test_reset_mid_traffic``, ``test_reset_repeated`` and
-       ``test_reset_config_first``.
+     - ``test_reset_mid_traffic``, ``test_reset_repeated``,
+       ``test_reset_config_first``, ``test_reset_upstream_link_down`` and
+       ``test_reset_block_clears_counters``.
    * - DR-08
      - A 16-byte write with a 4-dword header and a digest takes 2 cells
        against 1.5 reserved. A read header followed by 16 beats of payload
@@ -118,7 +121,8 @@ The findings are listed in the following table.
      - major
      - The flush covers everything enqueued until it drains, and link-enable
        stays low until then.
-     - Not built yet (containment).
+     - ``test_link_down_starved_returns_at_once`` and
+       ``test_link_down_mixed_classes``.
    * - DR-10
      - Holding the head cell until the decision added 2 to 3 dead cycles per
        TLP on the upstream ingress, so the root complex stalled for credits.
@@ -158,8 +162,8 @@ The findings are listed in the following table.
      - Link-enable of port n stays low until every TLP received from port n
        has left the store; then the credit counters are cleared and the
        initial limits loaded.
-     - Not built yet (containment). Rule in the interface specification,
-       section 5.2.
+     - ``test_link_bounce_posted_window_spent``; the restart assertion of
+       ``csw_top``. Rule in the interface specification, section 5.2.
    * - SR-2
      - A read routed to port 2 while its link was up was enqueued after the
        link-down flush had drained, so it was never answered, or reached the
@@ -168,8 +172,8 @@ The findings are listed in the following table.
      - The flush keeps running while the link is down, and link-enable stays
        low until every TLP whose snapshot saw the old link up has been
        enqueued and flushed or dropped.
-     - Not built yet (containment). Rule in the interface specification,
-       section 5.2.
+     - ``test_link_down_routed_before_fall``. Rule in the interface
+       specification, section 5.2.
    * - SR-3
      - 29 four-byte writes released cells to the pool that their returned
        credits needed again, so 29 cells were promised twice.
@@ -185,7 +189,8 @@ The findings are listed in the following table.
        one source field.
      - critical
      - The descriptor has ``stamp_src`` and ``ret_src``.
-     - Ordering message model (make model). RTL flush not built yet.
+     - Ordering message model (make model); ``test_cx5_ur_behind_posted``
+       and ``test_cx7_ur_credit_to_requester``.
    * - SR-5
      - After long DMA writes emptied the pool, each downstream non-posted
        class was left at one header, so completions reached about 32% of the

@@ -457,7 +457,7 @@ so the immediate reuse of counterexamples 1 and 10 is left to the queue unit
 tests and to chance.
 
 ====== =========================== ================================================ ===========================
-Number Queue unit test             Top-level test                                   Spacings reached (seed 1)
+Number Queue unit test             Top-level test                                   Spacings or case (seed 1)  
 ====== =========================== ================================================ ===========================
 1      ``enqueue_dequeue_spacing`` ``test_cex01_bypass_at_dequeue``, and on the     B enqueued 4 cycles before
                                    other lists ``test_dr03_back_to_back_one_list``  to 5 after A's launch, one
@@ -465,10 +465,15 @@ Number Queue unit test             Top-level test                               
 2      ``stamp_after_credit_wait`` ``test_cex02_request_after_posted_passes``       Request launched 1 to 3
                                                                                     and 5 to 8 cycles after
                                                                                     the write
-3, 4   none                        Need the link-down flush, planned
-5, 6   ``borrowed_stamp``, stamps  Need the link-down flush, planned
+3      none                        ``test_cx3_cut_posted_counted_once``             Link-down in mid-transmission
+4      none                        ``test_cx4_dropped_posted_counted``              Posted TLP queued at link-down
+5      ``borrowed_stamp``, stamps  ``test_cx5_ur_behind_posted``                    Write held behind zero credits
        only
-7, 8   none                        Need the link-down flush, planned
+6      ``borrowed_stamp``, stamps  ``test_cx6_ur_after_later_posted``               Later write leaves first
+       only
+7      none                        ``test_cx7_ur_credit_to_requester``              Read queued at link-down
+8      none                        ``test_cx8_flush_behind_ingress``                Link falls one cycle after
+                                                                                    the write's last beat
 9      none, credits lie outside   ``test_cex09_credit_seen_at_once``               B enqueued 4 cycles before
        the queue                                                                    to 5 after A's launch
 10     none                        ``test_cex10_write_over_entry_to_read``          Three enqueues within 0 to
