@@ -51,9 +51,29 @@ The following is built and tested.
   reaches its link rate.
 - Egress with weighted round robin over the classes, a credit check before
   launch, 256-to-128 conversion and no gap between TLPs.
-- Type 1 header registers of the five virtual bridges, with bus number
-  capture, windows, Command and Bridge Control, and Secondary Bus Reset
-  driving the port's hot-reset request.
+- The configuration space of the five virtual bridges: Type 1 headers with
+  bus number capture, windows, Command and Bridge Control, the PCI Power
+  Management capability (D0 and D3hot, with a bridge in D3hot refusing to
+  forward requests), the PCI Express capability of an upstream or downstream
+  switch port (device, link and second-generation registers, Max_Payload_Size
+  applied to the ingress check, link status, Link Disable), and a
+  vendor-specific extended capability holding each bridge's drop and UR
+  counters. Secondary Bus Reset drives the hot-reset request of the ports
+  below. `include/csw_regs.h` lists every register and field for software.
+  cocotbext-pcie's `rc.enumerate()` finds the switch and the four endpoints
+  (`test_rc_enum`).
+- Error containment: UR completions for unroutable non-posted requests,
+  unroutable posted requests and completions dropped and counted, poisoned
+  TLPs forwarded with the bridges' status bits, malformed TLPs and receiver
+  overflows dropped and counted, ERR_COR, ERR_NONFATAL and ERR_FATAL sent by
+  the detecting bridge under the reporting enables, and ERR_ messages from the
+  downstream ports forwarded under the SERR# enables.
+- Link-down flush of ports 1 to 4: queued posted TLPs and completions are
+  dropped and counted, each queued non-posted request is answered by one UR
+  completion ordered behind the earlier posted TLPs of the flushed port, and
+  link-enable stays low until every TLP of the old link has left, so the new
+  link starts from InitFC alone. The upstream link going down resets the core
+  except the sticky registers and requests a hot reset of ports 1 to 4.
 
 The interface specification (`doc/interface.rst`) gives every port, the
 stream and flow-control contracts, reset and link-down behaviour, routing and
@@ -72,7 +92,7 @@ make lint
 make test
 make elab
 make test BUILD="-GHOTPLUG_EN=0 -GINTX_EN=0"
-make test TESTS=test_target_idle_latency SEED=11
+make test TESTS=test_rc_enum SEED=11
 make mutants
 make model
 make size
@@ -80,7 +100,8 @@ make synth
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on the default build and on
-the minimum build (`HOTPLUG_EN=0`, `INTX_EN=0`). Every waiver is in
+the minimum build (`HOTPLUG_EN=0`, `INTX_EN=0`), and compiles the register
+header with gcc. Every waiver is in
 `syn/lint_waivers.vlt` or beside its line, with its reason. `make test` runs
 every unit and top-level test and the reference model's self-checks through
 pytest. `BUILD` passes parameters to the Verilator build, `TESTS` selects
@@ -119,6 +140,7 @@ The tools used are listed in the following table.
 | cocotb              | 2.1      | test, mutants           |
 | cocotbext-pcie      | 0.2.16   | test, mutants           |
 | pytest              | 9        | test, mutants           |
+| gcc                 | 12       | lint (register header)  |
 | rumur               | packaged | model                   |
 
 ## 4. Measured Results
@@ -172,22 +194,11 @@ no known data corruption or hang.
   240-cycle credit loop and the base specification's minimum advertisement on
   every port, the two throughput targets need about 760 cells of 32 bytes from
   link-up, and 16 KiB is 512 cells (design review record, DR-12).
-- The link-down flush is not built. TLPs queued for a port whose link goes
-  down stay queued and leave when it returns, TLPs launched on it are dropped
-  without a UR completion, and the port's credit windows restart at InitFC
-  while TLPs of the old link may still be stored (review findings DR-09, SR-1,
-  SR-2).
-- Error reporting is not built: ERR_ messages, the Status error bits, and
-  drop and UR counters readable by software. Drops are counted inside the
-  testbench's model only.
-- The PCI Power Management and PCI Express capabilities are not built, so
-  Max_Payload_Size is fixed at 512 bytes and the capability pointer is zero.
-  `rc.enumerate()` of cocotbext-pcie has not been made a test
-  (`test_rc_enum` does not exist yet).
 - The port services are not built: hot-plug slots, INTx aggregation,
   broadcast and gathered messages, and PM and slot power messages. Such
   messages are discarded as unsupported. `INTX_EN` changes only the bridges'
-  Interrupt Pin register yet, and `HOTPLUG_EN` changes nothing.
+  Interrupt Pin register yet, and `HOTPLUG_EN` only the Slot Implemented bit
+  and the Physical Slot Number. The slot registers read zero.
 - The default build is 117,603 standard cells after `make synth` (67,913 in
   the hierarchical count of `make size`) against the 45,000-cell target,
   after two restructuring passes from 157,999. The misses by unit are the
@@ -226,8 +237,14 @@ no known data corruption or hang.
 - Credit growth is judged every 288 cycles, so a class whose credit loop is
   longer than about 270 cycles does not grow (design specification,
   section 11).
-- A credit return that arrives in the last cycle a link is down is counted into
-  the new link's limit.
+- Credit growth compares against the limit acknowledged in the last
+  UpdateFC. A downstream class whose window is spent and whose limit has not
+  changed since the last acknowledged UpdateFC is not grown until the
+  periodic UpdateFC, up to 18,000 cycles later (seen in
+  `test_dr08_odd_credits_store_nearly_full` under a long hold).
+- The flush drains about one TLP every two to three cycles, and a request's
+  UR completion is written by the one local writer, at least three cycles
+  each. No rate is specified for the flush.
 - The sources are hand-aligned and have not been run through Verible, because
   its formatting removes the column alignment of parameters. A flag set that
   keeps both is open.
