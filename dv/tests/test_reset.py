@@ -185,7 +185,8 @@ def queue_first_access(env, ports) -> dict:
         if port == 0:
             data = mem_write(mem_window(1)[0] + 0x80, bytes(8), requester(0), tag=0xE0)
         else:
-            data = mem_write(HOST_BASE + 0x80 * port, bytes(8), requester(port), tag=0xE0 + port)
+            # One beat of 128 bits, so the accepted cycle is the first beat's
+            data = mem_write(HOST_BASE + 0x80 * port, bytes(4), requester(port), tag=0xE0 + port)
         offers[port] = env.send(port, data)
     return offers
 
