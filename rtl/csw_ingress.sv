@@ -96,6 +96,8 @@ module csw_ingress
   logic                     p1_stall;
   logic                     p1_hold;
   logic                     p1_cut_r;
+  logic                     p1_end;
+  logic                     cut;
   logic                     p1_go;
   logic                     parse;
 
@@ -232,8 +234,8 @@ module csw_ingress
                         && ((p1_sop_nxt && (barrier_nxt || (slot_count_nxt == SLOT_W'(SLOTS))))
                             || (STAGED && !space_nxt));
 
-  // A header held in the beat register while the link goes down belongs to
-  // the old link, even if it is parsed after the link has come back.
+  // A beat held in the beat register while the link goes down stays cut,
+  // even if it moves on after the link has come back, unless it ends its TLP.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r    <= 1'b1;
@@ -244,7 +246,7 @@ module csw_ingress
       ready_r    <= !stall_nxt && (STAGED || space_nxt);
       phase_r    <= phase_nxt;
       p1_valid_r <= p1_valid_nxt;
-      p1_cut_r   <= p1_hold && (p1_cut_r || !port_up);
+      p1_cut_r   <= p1_hold && (p1_cut_r || (!port_up && !p1_eop_r));
     end
   end
 
@@ -275,6 +277,11 @@ module csw_ingress
 
   assign p1_go = p1_valid_r && !p1_hold;
   assign parse = p1_go && p1_sop_r;
+
+  // A TLP whose last beat was transferred while the link was up is received
+  // whole and decided as usual, even when its header is parsed after the fall
+  assign p1_end = p1_valid_r && p1_eop_r;
+  assign cut    = p1_cut_r || (!port_up && !p1_end);
 
   // ===========================================================================
   // Header decode and routing
@@ -318,16 +325,20 @@ module csw_ingress
   assign avail_data  = i_cl_data[info.cls] - sel_cr_data;
   assign data_sum    = sel_cr_data + DCRED_W'(info.credits);
   assign credit_ok   = hdr_avail && (DCRED_W'(need) <= avail_data);
-  assign consume     = parse && port_up && !p1_cut_r && info.known && credit_ok;
-  assign overflow    = parse && port_up && !p1_cut_r && info.known && !credit_ok;
+  assign consume     = parse && !cut && info.known && credit_ok;
+  assign overflow    = parse && !cut && info.known && !credit_ok;
 
+  // The counts clear once the link is down and the pipeline is empty, so a
+  // TLP parsed after the fall is still checked and counted against the old
+  // link. csw_fc takes every change of bit 0 while the link is up or the
+  // ingress busy as a receipt, and the clear happens in neither.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cr_hdr_r  <= '0;
       cr_data_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CLS; c++) begin
-        if (!port_up) begin
+        if (!port_up && !o_busy) begin
           cr_hdr_r[c]  <= '0;
           cr_data_r[c] <= '0;
         end else if (consume && (info.cls == 2'(c))) begin
@@ -375,7 +386,7 @@ module csw_ingress
   assign end_now       = p1_go && tlp_live && p1_eop_r;
   assign len_err       = (dw_now != implied_now);
   assign open_after    = p1_go ? (tlp_live && !p1_eop_r) : cur_open_r;
-  assign abandon       = (!port_up || p1_cut_r) && (parse || open_after);
+  assign abandon       = cut && (parse || open_after);
 
   // A first half waiting for its second when the link drops is never written
   assign drop_half     = !port_up && phase_r;
@@ -772,7 +783,8 @@ module csw_ingress
   // ===========================================================================
   // Each slot keeps the link-up vector that its routing sampled at the parse,
   // until the decision. The output stage then names the one port it still
-  // enqueues to. A header not yet parsed has taken no snapshot.
+  // enqueues to. A header not yet parsed has taken no snapshot. A TLP received
+  // whole counts its own port as up, because it belongs to the old link.
   logic [SLOTS-1:0][NUM_PORTS-1:0] sl_up_r;
   logic [NUM_PORTS-1:0]            slots_up;
   logic [NUM_PORTS-1:0]            out_up;
@@ -783,7 +795,7 @@ module csw_ingress
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (parse && (alloc_ptr_r == SLOT_W'(s))) begin
-          sl_up_r[s] <= i_port_up;
+          sl_up_r[s] <= i_port_up | (NUM_PORTS'(!cut) << PORT_ID);
         end else if (take && (free_ptr_r == SLOT_W'(s))) begin
           sl_up_r[s] <= '0;
         end

@@ -577,6 +577,67 @@ async def test_link_down_while_stalled(dut):
     assert not env.ret and not env.evt, (env.ret, env.evt)
 
 
+async def count_receipts(env, tally: list):
+    """Receipts as csw_fc counts them: a change of bit 0 of a header count
+    while the link was up or the ingress busy in the cycle before."""
+    dut = env.dut
+    own = 1 << env.port
+    lsb = None
+    gate = False
+    while True:
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        hdr = int(dut.o_cr_hdr.value)
+        now = tuple(hdr >> (8 * c) & 1 for c in range(3))
+        if lsb is not None and gate and now != lsb:
+            tally[0] += 1
+        lsb = now
+        gate = bool(int(dut.i_port_up.value) & own) or bool(int(dut.o_busy.value))
+
+
+@cocotb.test()
+async def test_link_down_after_whole_tlp(dut):
+    """A one-beat TLP taken just before link-down is enqueued and counted once."""
+    env = IngressEnv(dut)
+    await env.start()
+    target = 1 if env.port != 1 else 3
+    tally = [0]
+    cocotb.start_soon(count_receipts(env, tally))
+    await env.idle()
+
+    # Parsed in the first cycle with the link down
+    data = wire(mwr(mem_addr(target) + 0x20, 1, tag=3))
+    env.send(data)
+    await env.cut_link(1, down_cycles=20)
+    await env.idle(40)
+    assert len(env.enq) == 1 and env.enq[0]["port"] == target and env.enq[0]["cls"] == P, env.enq
+    assert env.chain(env.enq[0]["desc"]["cell0"], len(data) // 4) == data, "stored bytes differ"
+    assert tally[0] == 1, f"{tally[0]} receipts counted for one TLP"
+
+    # Held back by full slots across the link-down, parsed once they drain
+    env.enq_hold = True
+    kept = [wire(mwr(mem_addr(target) + 0x40 + 0x10 * i, 1, tag=8 + i)) for i in range(5)]
+    for item in kept:
+        env.send(item)
+    while len(env.beats) > 1:
+        await RisingEdge(dut.i_clk)
+    down = cocotb.start_soon(env.cut_link(1, down_cycles=40))
+    for _ in range(12):
+        await RisingEdge(dut.i_clk)
+    assert not int(dut.i_port_up.value) >> env.port & 1 and int(dut.o_busy.value), "the held TLP was lost"
+    env.enq_hold = False
+    await down
+    await env.idle(40)
+    assert int(dut.o_cr_hdr.value) == 0 and int(dut.o_cr_data.value) == 0, "counts not cleared"
+    env.check()
+    sent = [data] + kept
+    assert len(env.enq) == len(sent), env.enq
+    for item, tlp in zip(env.enq, sent):
+        assert env.chain(item["desc"]["cell0"], item["desc"]["dwords"]) == tlp, "stored bytes differ"
+    assert tally[0] == len(sent), f"{tally[0]} receipts counted for {len(sent)} TLPs"
+    assert not env.ret and not env.disc and not env.evt, (env.ret, env.disc, env.evt)
+
+
 # -----------------------------------------------------------------------------
 # Error messages, poisoned TLPs and D3hot
 # -----------------------------------------------------------------------------
