@@ -48,7 +48,8 @@ module csw_fc
 
   // Link-down flush
   output logic [PORTS-1:0]                            o_rx_idle,
-  input  logic [PORTS-1:0]                            i_restart
+  input  logic [PORTS-1:0]                            i_restart,
+  input  logic [PORTS-1:0]                            i_ing_busy
 );
 
   // ===========================================================================
@@ -389,10 +390,11 @@ module csw_fc
   // Receive idle
   // ===========================================================================
   // TLPs received and not yet returned, per port. The ingress counts one
-  // header credit per TLP it takes in, and clears its counts at the end of
-  // the cycle in which link-up falls, so a change of bit 0 is a receipt
-  // exactly when the link was up in the cycle before. Every return, from
-  // either side, gives back one header.
+  // header credit per TLP it takes in, also for a TLP received whole before
+  // link-up fell and parsed after it, and clears its counts only while the
+  // link is down and the ingress idle. A change of bit 0 is therefore a
+  // receipt exactly when the link was up or the ingress busy in the cycle
+  // before. Every return, from either side, gives back one header.
   localparam int OUT_W = $clog2(INIT_HDR[0] + INIT_HDR[1] + INIT_HDR[2] + 1);
 
   logic [PORTS-1:0][NUM_CLS-1:0] cr_lsb_r;
@@ -404,7 +406,7 @@ module csw_fc
       cr_lsb_r  <= '0;
       rx_link_r <= '0;
     end else begin
-      rx_link_r <= i_link_up;
+      rx_link_r <= i_link_up | i_ing_busy;
       for (int p = 0; p < PORTS; p++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
           cr_lsb_r[p][c] <= i_cr_hdr[p][c][0];

@@ -672,7 +672,8 @@ module csw_top
     .i_tx_cons_cls   (tx_cons_cls),
     .i_tx_cons_data  (tx_cons_data),
     .o_rx_idle       (rx_idle),
-    .i_restart       (fc_restart)
+    .i_restart       (fc_restart),
+    .i_ing_busy      (ing_busy)
   );
 
   // ===========================================================================
