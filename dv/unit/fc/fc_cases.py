@@ -87,7 +87,7 @@ class FcEnv:
         for name in ("i_upd_ack", "i_ing_ret_valid", "i_ing_ret_cls", "i_ing_ret_data",
                      "i_egr_ret_valid", "i_egr_ret_src", "i_egr_ret_cls", "i_egr_ret_data",
                      "i_pfc_valid", "i_pfc_init", "i_pfc_cls", "i_pfc_hdr", "i_pfc_data",
-                     "i_tx_cons_valid", "i_tx_cons_cls", "i_tx_cons_data", "i_restart"):
+                     "i_tx_cons_valid", "i_tx_cons_cls", "i_tx_cons_data", "i_restart", "i_ing_busy"):
             getattr(self.dut, name).value = 0
         self.drive_cr()
 
