@@ -90,6 +90,8 @@ module csw_ingress
   logic [BEAT_DW-1:0]       p1_dwen_r;
   logic                     p1_cell_r;
   logic                     p1_half_r;
+  logic [NUM_PORTS-1:0]     p1_up_r;
+  logic [NUM_PORTS-1:0]     snap_up;
   logic [BEAT_DW*32-1:0]    p1_data_r;
   logic [HDR_BITS-1:0]      hdr;
   logic                     phase_r;
@@ -257,6 +259,7 @@ module csw_ingress
       p1_dwen_r  <= i_rx_dwen;
       p1_cell_r  <= cell_end;
       p1_half_r  <= phase_r;
+      p1_up_r    <= i_port_up;
     end
     if (STAGED && rx_fire) begin
       p1_data_r <= i_rx_data;
@@ -286,6 +289,13 @@ module csw_ingress
   // ===========================================================================
   // Header decode and routing
   // ===========================================================================
+  // Link state of the other ports is sampled with the header beat, so a header
+  // held before its parse keeps the state it was received under. The own
+  // port's state is the current one, as the cut rules above use it.
+  localparam logic [NUM_PORTS-1:0] OWN_PORT = NUM_PORTS'(1) << PORT_ID;
+
+  assign snap_up = (p1_up_r & ~OWN_PORT) | (i_port_up & OWN_PORT);
+
   csw_ingress_decode #(
     .PORT_ID (PORT_ID)
   ) u_decode (
@@ -295,7 +305,7 @@ module csw_ingress
     .i_slot        (alloc_ptr_r),
     .i_hdr         (hdr),
     .i_bridge_cfg  (i_bridge_cfg),
-    .i_port_up     (i_port_up),
+    .i_port_up     (snap_up),
     .o_info        (info),
     .o_cfg         (cfg_info),
     .o_need        (need),
@@ -781,13 +791,14 @@ module csw_ingress
   // ===========================================================================
   // Pipeline occupancy
   // ===========================================================================
-  // Each slot keeps the link-up vector that its routing sampled at the parse,
-  // until the decision. The output stage then names the one port it still
-  // enqueues to. A header not yet parsed has taken no snapshot. A TLP received
-  // whole counts its own port as up, because it belongs to the old link.
+  // Each slot keeps the link-up vector its header was received under, until
+  // the decision. The output stage then names the one port it still enqueues
+  // to. A TLP received whole counts its own port as up, because it belongs to
+  // the old link.
   logic [SLOTS-1:0][NUM_PORTS-1:0] sl_up_r;
   logic [NUM_PORTS-1:0]            slots_up;
   logic [NUM_PORTS-1:0]            out_up;
+  logic [NUM_PORTS-1:0]            hold_up;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -795,7 +806,7 @@ module csw_ingress
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         if (parse && (alloc_ptr_r == SLOT_W'(s))) begin
-          sl_up_r[s] <= i_port_up | (NUM_PORTS'(!cut) << PORT_ID);
+          sl_up_r[s] <= (p1_up_r & ~OWN_PORT) | (NUM_PORTS'(!cut) << PORT_ID);
         end else if (take && (free_ptr_r == SLOT_W'(s))) begin
           sl_up_r[s] <= '0;
         end
@@ -811,7 +822,9 @@ module csw_ingress
   end
 
   assign out_up     = (d4_valid_r && d4_enq_r) ? (NUM_PORTS'(1) << d4_port_r) : '0;
-  assign o_route_up = slots_up | out_up;
+  // A header waiting in the beat register has sampled its link state already
+  assign hold_up    = (p1_valid_r && p1_sop_r) ? (p1_up_r & ~OWN_PORT) : '0;
+  assign o_route_up = slots_up | out_up | hold_up;
   assign o_busy     = p1_valid_r || cur_open_r || (slot_count_r != '0) || d4_valid_r;
 
   // ===========================================================================
