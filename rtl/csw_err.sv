@@ -73,7 +73,7 @@ module csw_err
   // Link-down flush
   // ===========================================================================
   logic [NUM_PORTS-1:0] link_disable;
-  logic [NUM_PORTS-1:0] ur_open;
+  logic [NUM_PORTS-1:1] ur_open;
   logic [NUM_PORTS-1:0] ur_busy;
   logic [NUM_PORTS-1:0] enq_busy;
   logic [NUM_PORTS-1:0] flush_ur;

@@ -16,7 +16,7 @@ module csw_err_flush
 
   // Flush of each downstream port
   output logic [PORTS-1:0]            o_flush,
-  output logic [PORTS-1:0]            o_ur_open,
+  output logic [PORTS-1:1]            o_ur_open,
   input  logic [PORTS-1:0]            i_ur_busy,
   input  logic [PORTS-1:0]            i_enq_busy,
 
@@ -48,7 +48,6 @@ module csw_err_flush
 
   assign o_link_enable[0] = up_enable_r && i_rst_n;
   assign o_flush[0]       = 1'b0;
-  assign o_ur_open[0]     = 1'b0;
   assign o_fc_restart[0]  = 1'b0;
 
   logic unused_up;

@@ -17,7 +17,7 @@ module csw_err_writer
 
   // Flush UR completions, written in place
   input  logic [NUM_PORTS-1:0]                   i_ur_valid,
-  input  logic [NUM_PORTS-1:0]                   i_ur_open,
+  input  logic [NUM_PORTS-1:1]                   i_ur_open,
   output logic [NUM_PORTS-1:0]                   o_ur_ready,
   input  ur_req_t [NUM_PORTS-1:0]                i_ur,
   input  bridge_err_cfg_t [NUM_PORTS-1:0]        i_err_cfg,
@@ -320,7 +320,7 @@ module csw_err_writer
   end
 
   logic unused_ret;
-  assign unused_ret = ^i_egr_ret_data ^ (^i_pre_cell[PREALLOC-1:1]) ^ i_ur_open[0];
+  assign unused_ret = ^i_egr_ret_data ^ (^i_pre_cell[PREALLOC-1:1]);
 
   // ===========================================================================
   // Assertions

@@ -76,7 +76,8 @@ async def widen_posted(env, port):
     """
     env.set_backpressure(1.0, ports=[0])
     await inject(env, port, build.mem_write(HOST, bytes(512), build.endpoint_id(port), tag=0x30))
-    await env.cycles(200)
+    # Growth is judged every 288 cycles, so the hold spans two judgements
+    await env.cycles(700)
     env.set_backpressure(0.0, ports=[0])
     await settle(env)
 
