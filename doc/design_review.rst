@@ -294,3 +294,46 @@ The findings are listed in the following table.
        section 5.
      - ``test_dma_write_four_ports`` (listed known failure);
        ``test_dma_write_one_port`` reaches the link rate.
+   * - IR-4
+     - During ``rc.enumerate()`` the root complex numbers one bridge at a
+       time. While it scanned below bridge 1, bridges 2 to 4 still held bus
+       numbers 0 to 0, so the endpoint's completion to the root complex (bus
+       0) was routed to port 2 and lost. Only the endpoint behind port 4,
+       scanned last, got its BARs.
+     - critical
+     - A bridge whose secondary bus number is 0 claims no bus, for
+       completions, ID-routed messages and configuration requests
+       (interface specification, section 6.1).
+     - ``test_rc_enum`` (three tests).
+   * - IR-5
+     - A configuration request answered with UR by the configuration space
+       itself (an absent function of the upstream bridge, an absent device
+       on the internal bus) set no Device Status bit, sent no ERR_COR and was
+       not counted.
+     - major
+     - The configuration space reports each such UR as an unsupported
+       non-posted request of port 0, merged into port 0's events in a cycle
+       without an ingress event.
+     - ``test_err_config_ur_reported``.
+   * - IR-6
+     - A one-beat posted write from port 3 whose last beat was taken one
+       cycle before port 3's link fell was abandoned at its parse, so the
+       flush's UR completion for an earlier read left port 0 first
+       (counterexample 8 of the ordering model).
+     - major
+     - A TLP whose end beat was transferred while the link was up is decided
+       as usual. The ingress clears its receive counts only once the link is
+       down and its pipeline empty, and flow control counts receipts while
+       the ingress is busy.
+     - ``test_cx8_flush_behind_ingress``; ingress unit test
+       ``test_link_down_after_whole_tlp``.
+   * - IR-7
+     - A read header held in port 0's beat register before its parse took
+       its link-state snapshot at the parse. When port 3's link fell and came
+       back at once, the read was parsed after the flush had ended and was
+       sent on the new link.
+     - major
+     - The link state of the other ports is sampled with the header beat,
+       and a header waiting in the beat register holds the flush of the
+       ports it saw up.
+     - ``test_link_down_starved_returns_at_once``.
