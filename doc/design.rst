@@ -371,16 +371,26 @@ credits.
 3.4 Cut and short TLPs
 ----------------------
 
-A TLP cut by link-down is abandoned and a TLP whose payload is shorter than
-its Length is malformed. Both are dropped once every cell already requested
-has been granted, and ``o_disc_cells`` is exactly the number of cells written.
-The last written cell's link names two preallocated cells that were never
-written and stay with the writer, and a first beat of a 128-bit port whose
-second beat never came is not written. On port 0 a beat still waiting in the beat register
-when the link drops is not written either. A cut TLP whose header was parsed
-while the link was up has consumed credits, and they are returned. A header
+A TLP whose end beat was transferred while the link was up is received whole
+and decided as usual, even when its header is parsed after the link falls.
+Only a TLP still open when the link falls is cut. A cut TLP is abandoned and a
+TLP whose payload is shorter than its Length is malformed. Both are dropped
+once every cell already requested has been granted, and ``o_disc_cells`` is
+exactly the number of cells written. The last written cell's link names two
+preallocated cells that were never written and stay with the writer, and a
+first beat of a 128-bit port whose second beat never came is not written. On
+port 0 a beat of an open TLP still waiting in the beat register when the link
+drops is not written either. A cut TLP whose header was parsed while the link
+was up has consumed credits, and they are returned. The header of an open TLP
 still in the beat register when the link drops consumes nothing and stores
 nothing, even if it is parsed after the link has come back.
+
+The receive counts (``o_cr_hdr``, ``o_cr_data``) are cleared once the link is
+down and the pipeline is empty (``o_busy`` low), so a TLP received whole and
+parsed after the fall is still counted against the old link. The link state
+of the other ports is sampled with each header beat and used by that TLP's
+routing, so a header held before its parse keeps the state it was received
+under, and ``o_route_up`` includes it while it waits.
 
 4. Ordering Queues
 ==================
