@@ -231,8 +231,8 @@ data and zero otherwise. No credit is ever overdrawn.
 While ``i_rst_n`` is low every port drives ``link_enable``, ``rx_ready``,
 ``tx_valid``, ``updfc_req`` and ``hot_reset`` low, and the core discards all
 queued TLPs and all credit state. Every register returns to its reset value,
-the sticky ones included. ``link_enable`` rises in the first cycle after
-reset, so the link layer restarts from InitFC. A reset of the core with the
+the sticky ones included. ``link_enable`` is high from the second clock edge
+at which ``i_rst_n`` is sampled high, so the link layer restarts from InitFC. A reset of the core with the
 links up therefore takes every link down through ``link_enable``, and the
 link layer must drop ``link_up``. The core accepts nothing until the link
 layer raises ``link_up`` again.

@@ -76,8 +76,16 @@ async def widen_posted(env, port):
     """
     env.set_backpressure(1.0, ports=[0])
     await inject(env, port, build.mem_write(HOST, bytes(512), build.endpoint_id(port), tag=0x30))
-    # Growth is judged every 288 cycles, so the hold spans two judgements
-    await env.cycles(700)
+
+    # The hold lasts until one growth step has reached the partner, which can
+    # take until the periodic UpdateFC (interface specification, section 4.1)
+    link = env.ports[port].link
+
+    def grown():
+        view = link.core_view[0]
+        return view is not None and view.available()[1] >= 32
+
+    await env.wait_until(grown, 20_000, f"port {port}'s posted window to grow")
     env.set_backpressure(0.0, ports=[0])
     await settle(env)
 

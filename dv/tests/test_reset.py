@@ -354,3 +354,46 @@ async def test_reset_block_clears_counters(dut):
     counts = await read_counters(env, 1)
     assert counts == (0, 0), f"bridge 1 flush counters read {counts} after a block reset"
     await recover(env)
+
+
+@cocotb.test()
+async def test_reset_enable_timing(dut):
+    """link_enable rises in the first cycle after a block reset, and the upstream link-down holds 8 cycles."""
+    env = await raw_bench(dut)
+
+    # Block reset: every link_enable is high from the second clock edge that
+    # samples i_rst_n high (interface specification, section 5.1)
+    await env.cycles(1)
+    env.rst_n.value = 0
+    env.in_reset = True
+    if env.model is not None:
+        env.model.reset()
+    await check_reset_outputs(env, 6)
+    env.rst_n.value = 1
+    env.in_reset = False
+    released = env.cycle
+    await env.cycles(3)
+    for port in range(5):
+        rise = env.ports[port].link.enable_rise
+        assert rise == released + 2, (
+            f"port {port}: reset released in cycle {released}, link_enable rose in cycle {rise}")
+    await env.wait_link_up()
+
+    # Upstream link-down: hot reset of ports 1 to 4 for exactly the 8 cycles of
+    # the core reset, then link_enable rises as after a block reset
+    await env.drain(limit=5000)
+    hot = [agent.link.hot_reset_cycles for agent in env.ports]
+    link = env.ports[0].link
+    link.hold_down = True
+    await wait_links(env, [0], up=False, limit=200)
+    fall = env.cycle
+    await env.cycles(20)
+    for port in DOWN:
+        cycles = env.ports[port].link.hot_reset_cycles - hot[port]
+        assert cycles == 8, f"port {port}: hot_reset high for {cycles} cycles after the upstream link fell"
+    for port in range(5):
+        rise = env.ports[port].link.enable_rise
+        assert rise == fall + 10, (
+            f"port {port}: upstream link fell in cycle {fall}, link_enable rose in cycle {rise}")
+    link.hold_down = False
+    await wait_links(env, range(5), up=True)
