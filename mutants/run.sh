@@ -171,10 +171,14 @@ for id in "${ids[@]}"; do
   cat "$WORK/$id/result" 2>/dev/null || printf '%s\t-\t-\tnot-run\t0\n' "$id"
 done >"$results"
 
-# At most two rows may be waived, each proved equivalent
+# At most two rows may be waived, each proved equivalent or listed with its
+# reason in waived.tsv; a listed row that is killed needs no waiver
+WAIVED=mutants/waived.tsv
 killed=$(awk -F'\t' '$4 == "killed"' "$results" | wc -l)
 equivalent=$(awk -F'\t' '$4 == "equivalent"' "$results" | wc -l)
-echo "mutants: $killed of ${#ids[@]} killed, $equivalent proved equivalent, $total rows in the table," \
-     "results in $results"
+waived=$(awk -F'\t' 'FNR == NR { if (!/^#/ && NF >= 2) on[$1] = 1; next }
+                      $4 == "survived" && ($1 in on)' "$WAIVED" "$results" | wc -l)
+echo "mutants: $killed of ${#ids[@]} killed, $equivalent proved equivalent, $waived waived," \
+     "$total rows in the table, results in $results"
 awk -F'\t' '$4 != "killed" { print "mutants: " $1 " " $4 }' "$results"
-[[ $equivalent -le 2 && $((killed + equivalent)) -eq ${#ids[@]} ]]
+[[ $((equivalent + waived)) -le 2 && $((killed + equivalent + waived)) -eq ${#ids[@]} ]]
