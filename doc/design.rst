@@ -1113,27 +1113,31 @@ because a flop with an enable and a multiplexer each take two or three library
 cells, and ABC adds buffers for fanout. The budget and the figures are listed
 in the following table.
 
-============== ======= ======== =================================================
-Unit           Budget  Measured Largest parts
-============== ======= ======== =================================================
-``csw_ingress`` 10,000 26,582   Window comparator sets, about 420 cells per
-                                reachable bridge and four per port (about 8,600);
-                                write-buffer lanes sized for one-beat TLPs in
-                                every cycle
-``csw_store``  10,000  11,055   768 read-data flops, the read and write
-                                multiplexers of four banks, the pair picks
-``csw_egress`` 7,500   11,392   Cell buffers (four 256-bit entries on port 0,
-                                five 128-bit halves and the upper-half register
-                                on ports 1 to 4)
-``csw_queue``  4,000   6,738    Whole head descriptors (900 flops), posted counts
-                                (660 flops), the stamp stage
-``csw_fc``     3,000   6,069    Partner limits and consumed counts, 40 bits per
-                                class and port
-``csw_cfg``    5,500   5,883    Five Type 1 headers, capabilities not built
-``csw_err``    1,500   189      Local writer; flush and counters not built
-``csw_svc``    2,500   0        Not built
-Total          45,000  67,913
-============== ======= ======== =================================================
+=============== ======= ======== =================================================
+Unit            Budget  Measured Largest parts
+=============== ======= ======== =================================================
+``csw_ingress`` 10,000  27,525   Window comparator sets, about 420 cells per
+                                 reachable bridge and four per port (about 8,600);
+                                 write-buffer lanes sized for one-beat TLPs in
+                                 every cycle; pipeline occupancy for the flush
+``csw_store``   10,000  11,055   768 read-data flops, the read and write
+                                 multiplexers of four banks, the pair picks
+``csw_egress``  7,500   11,810   Cell buffers (four 256-bit entries on port 0,
+                                 five 128-bit halves and the upper-half register
+                                 on ports 1 to 4); request header fields held
+                                 for the flush's UR completion
+``csw_queue``   4,000   6,783    Whole head descriptors (900 flops), posted counts
+                                 (660 flops), the stamp stage
+``csw_fc``      3,000   6,330    Partner limits and consumed counts, 40 bits per
+                                 class and port; receive occupancy for the flush
+``csw_cfg``     5,500   4,364    Five Type 1 headers with the PM, PCI Express and
+                                 vendor-specific capabilities, one offset decode
+``csw_err``     1,500   2,270    Local writer (about 1,000), 18 sticky 16-bit
+                                 counters (about 830), flush sequencing
+``csw_rst``     \-      39       Core reset hold
+``csw_svc``     2,500   0        Not built
+Total           45,000  70,186
+=============== ======= ======== =================================================
 
 The flat figure of ``make synth`` for the default build is 117,603
 standard cells with 4 fakeram7_256x256 and 16 fakeram7_256x32 macros, and
@@ -1159,8 +1163,9 @@ The following limitations of the design as built are known.
 
 * Growth is judged against a fixed period of 288 cycles. A link whose credit
   loop is longer than about 270 cycles looks unstalled and does not grow.
-* Credits of TLPs received before a link-down that leave the store after the
-  link is up again are counted into the new link's limit.
+* Growth compares against the limit acknowledged in the last UpdateFC, so a
+  spent window whose limit has not changed since then waits for the periodic
+  UpdateFC, up to 18,000 cycles, before it grows.
 * One list launches at most every fourth cycle through the descriptor RAM
   (every fifth for non-posted and completion lists), so a stream of one-beat
   TLPs of one class to one port runs at a quarter of the beat rate (section
@@ -1171,7 +1176,11 @@ The following limitations of the design as built are known.
 * Two ports of one pair, both at their full link rate, share one read slot
   that cannot serve both, so port 0 stalls for posted credits in that pattern.
   At 95% of each link a pair keeps up (section 2.2).
-* The link-down flush, error messages, error counters, the PCI Power
-  Management and PCI Express capabilities, and the port services (hot-plug,
-  INTx, broadcast and PM messages) are not built. Max_Payload_Size is fixed at
-  512 bytes until the PCI Express capability exists.
+* The port services (hot-plug, INTx, broadcast and PM messages) are not
+  built. The slot registers read zero apart from the Physical Slot Number.
+* The flush drains about one TLP every two to three cycles, and the one
+  local writer takes at least three cycles per UR completion, message or
+  configuration completion.
+* The upstream bridge's Signaled System Error is not set when it forwards an
+  ERR_NONFATAL or ERR_FATAL from below; the interface specification does not
+  ask for it.
