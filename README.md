@@ -159,31 +159,33 @@ The figures below are printed by the make target named beside them.
 | One endpoint writing 512-byte posted writes upstream, share of its link | 95% | 100% (62.1 Gb/s) | `make test` |
 | Four endpoints writing upstream together, share of the upstream link | 95% | 88% (109.2 Gb/s), listed known failure | `make test` |
 | Two ports of one pair each offered 95% of its link, share delivered | 95% | 100% (both pairs), 0 stalls of port 0 | `make test` |
-| Mutants killed                                            | 30, at most 2 waived | 29 killed, 1 proved equivalent | `make mutants` |
+| Mutants killed                                            | 30, at most 2 waived | MUTANT_FIGURE | `make mutants` |
 | Ordering message model                                    | pass          | pass, 2,800,318 states   | `make model`  |
 | Ordering pipeline model                                   | pass          | pass, 1,455,186 states   | `make model`  |
-| Cells per unit, hierarchical count, default build         | under 45,000 in all | 67,913 (table below) | `make size` |
-| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 117,603 | `make synth` |
-| Standard cells, minimum build                             | 15% below default | 116,083 (1.3% smaller) | `make synth` |
-| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +256 ps | `make synth` |
-| Same, minimum build                                       | 0 ps or more  | +247 ps                  | `make synth`  |
+| Cells per unit, hierarchical count, default build         | under 45,000 in all | 70,186 (table below) | `make size` |
+| Same, minimum build                                       | 15% below default | 70,173 (0.02% smaller) | `make size` |
+| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 117,603 (before the configuration and containment work) | `make synth` |
+| Standard cells, minimum build                             | 15% below default | 116,083 (1.3% smaller, same) | `make synth` |
+| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +256 ps (same) | `make synth` |
+| Same, minimum build                                       | 0 ps or more  | +247 ps (same)           | `make synth`  |
 
 The hierarchical count of `make size` per unit is listed in the following
 table against the unit's share of the area target (design specification,
-section 10). Both builds give the same figures, because the port services
-that the minimum build removes are not built yet.
+section 10). The minimum build differs only by 13 cells of the configuration
+space, because the port services that it removes are not built yet.
 
 | Unit          | Share   | Cells  |
 |---------------|---------|--------|
-| `csw_ingress` | 10,000  | 26,582 |
+| `csw_ingress` | 10,000  | 27,525 |
 | `csw_store`   | 10,000  | 11,055 |
-| `csw_egress`  | 7,500   | 11,392 |
-| `csw_queue`   | 4,000   | 6,738  |
-| `csw_fc`      | 3,000   | 6,069  |
-| `csw_cfg`     | 5,500   | 5,883  |
-| `csw_err`     | 1,500   | 189    |
+| `csw_egress`  | 7,500   | 11,810 |
+| `csw_queue`   | 4,000   | 6,783  |
+| `csw_fc`      | 3,000   | 6,330  |
+| `csw_cfg`     | 5,500   | 4,364  |
+| `csw_err`     | 1,500   | 2,270  |
+| `csw_rst`     | -       | 39     |
 | `csw_svc`     | 2,500   | not built |
-| Total         | 45,000  | 67,913 |
+| Total         | 45,000  | 70,186 |
 
 ## 5. Known Issues
 
@@ -199,19 +201,22 @@ no known data corruption or hang.
   messages are discarded as unsupported. `INTX_EN` changes only the bridges'
   Interrupt Pin register yet, and `HOTPLUG_EN` only the Slot Implemented bit
   and the Physical Slot Number. The slot registers read zero.
-- The default build is 117,603 standard cells after `make synth` (67,913 in
-  the hierarchical count of `make size`) against the 45,000-cell target,
-  after two restructuring passes from 157,999. The misses by unit are the
-  ingress (26,582 against 10,000: the window comparator sets of four bridges
-  per port, about 8,600, and write-buffer lanes sized for one-beat TLPs in
-  every cycle), the egress (11,392 against 7,500: cell buffers of about
-  7,400 that cover the read latency at the link rates), the queue (6,738
-  against 4,000), flow control (6,069 against 3,000: partner counters of 40
-  bits per class) and the store (11,055 against 10,000). The flow's count is
-  higher than the hierarchical one because flops with enables and
-  multiplexers take two or three ASAP7 cells and ABC adds fanout buffers. The
-  minimum build is 116,083 standard cells, 1.3% smaller rather than 15%,
-  because the port services it removes are not built yet.
+- The default build is 70,186 cells in the hierarchical count of `make size`
+  against the 45,000-cell target. `make synth` was last run before the
+  configuration space, the error reporting and the link-down flush were
+  built, and gave 117,603 standard cells then (67,913 in `make size`). It was
+  not run on this RTL. The misses by unit are the ingress (27,525 against
+  10,000: the window comparator sets of four bridges per port, about 8,600,
+  and write-buffer lanes sized for one-beat TLPs in every cycle), the egress
+  (11,810 against 7,500: cell buffers of about 7,400 that cover the read
+  latency at the link rates), the queue (6,783 against 4,000), flow control
+  (6,330 against 3,000: partner counters of 40 bits per class), the error
+  unit (2,270 against 1,500: the 18 sticky 16-bit counters fixed by the
+  register map, about 830, and the local writer, about 1,000) and the store
+  (11,055 against 10,000). The flow's count is higher than the hierarchical
+  one because flops with enables and multiplexers take two or three ASAP7
+  cells and ABC adds fanout buffers. The minimum build is 13 cells smaller
+  rather than 15%, because the port services it removes are not built yet.
 - Four endpoints writing 512-byte posted writes upstream together fill about
   88% of the upstream link, and port 4 gets about half of an equal share
   (`test_dma_write_four_ports`, a listed known failure). The shared pool
