@@ -407,6 +407,21 @@ bit (M43) names the configuration unit test, which also runs the local
 writer's cases, instead of the whole top level that the draw picks for a unit
 without a testbench of its own.
 
+The configuration capabilities, the move of the local writer into its own
+file and the removal of the unused FIFO took the lines of M01, M08, M21, M23,
+M24, M28, M40 and M43, and those rows left the table. A third draw added M44
+to M52 from the new sources. Its row M46 named port 0's request gate in the
+flush sequencer, which no unit read, and left the table when that unused bit
+was removed. The rows of the core reset (M47, M48) name
+``test_reset_enable_timing``, which was written after both survived the
+upstream link-down test first named, and the rows of the local writer (M50,
+M51) name its unit test. M52 survives: it changes the reset value of the
+queue's read starvation flag, which gates only read issue, and no list has a
+read pending in the first cycle after reset. It is waived with that reason in
+``mutants/waived.tsv`` and is not proved equivalent. ``make mutants`` passes
+when every other row is killed and at most two rows are waived or proved
+equivalent.
+
 7. Planned Tests
 ================
 
