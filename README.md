@@ -111,7 +111,8 @@ fails on any latch, combinational loop, undriven or multiply driven net, or
 initial value. `make mutants` applies the deliberate test bugs of
 `mutants/mutants.tsv` for the units listed in `mutants/enabled.txt`, each to
 its own copy of `rtl/`, and fails unless its test kills every one, apart from
-at most two rows proved equivalent. A build error or a wall-clock time-out
+at most two rows proved equivalent or waived with their reason in
+`mutants/waived.tsv`. A build error or a wall-clock time-out
 does not count as a kill. A test case listed in `dv/known_failures.txt`
 still runs, and its failure is reported as an expected failure (pytest's
 xfailed) with its reason; each is a known issue below. `make model` runs the
