@@ -153,14 +153,14 @@ The figures below are printed by the make target named beside them.
 | 256-byte writes at 126 Gb/s over four ports, credit stalls of port 0 in 50,000 cycles | 0 | 0 | `make test` |
 | Same run, rate accepted by port 0                        | 124.7 Gb/s    | 126.0 Gb/s               | `make test`   |
 | Same after 29 one-dword writes filled the posted window   | 0 stalls      | 0 stalls, 126.0 Gb/s     | `make test`   |
-| Idle latency, last ingress beat to first egress beat     | 10 cycles     | 9 cycles (every class, both directions, peer, one and many beats) | `make test` |
+| Idle latency, last ingress beat to first egress beat     | 10 cycles     | 9 cycles (posted and peer paths, both directions, one and many beats), 10 cycles (read and completion paths) | `make test` |
 | Completions of 512-byte reads from four endpoints, share of the upstream receive rate | 95% | 99.9% | `make test` |
 | Same after 10,000 cycles of writes from ports 1 to 3     | 95%           | 99.9%                    | `make test`   |
 | One class of one port starved for 20,000 cycles, other classes keep moving | every case | all four cases | `make test` |
 | One endpoint writing 512-byte posted writes upstream, share of its link | 95% | 100% (62.1 Gb/s) | `make test` |
 | Four endpoints writing upstream together, share of the upstream link | 95% | 88% (109.2 Gb/s), listed known failure | `make test` |
 | Two ports of one pair each offered 95% of its link, share delivered | 95% | 100% (both pairs), 0 stalls of port 0 | `make test` |
-| Mutants killed                                            | 30, at most 2 waived | MUTANT_FIGURE | `make mutants` |
+| Mutants killed                                            | 30, at most 2 waived | 28 killed, 1 proved equivalent (M06), 1 waived (M52) | `make mutants` |
 | Ordering message model                                    | pass          | pass, 2,800,318 states   | `make model`  |
 | Ordering pipeline model                                   | pass          | pass, 1,455,186 states   | `make model`  |
 | Cells per unit, hierarchical count, default build         | under 45,000 in all | 70,186 (table below) | `make size` |
