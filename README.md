@@ -240,6 +240,10 @@ no known data corruption or hang.
 - The cell conservation assertion of the store is written to be checkable at
   two ports and four cells, but no SymbiYosys proof runs yet.
 - `make pnr`, `make coverage` and `make formal` do not exist yet.
+- Mutant M52, the reset value of the queue's read starvation flag, survives
+  and is waived with its reason in `mutants/waived.tsv`. No list has a read
+  pending in the first cycle after reset, so no test can observe it, but the
+  equivalence is not proved.
 - Credit growth is judged every 288 cycles, so a class whose credit loop is
   longer than about 270 cycles does not grow (design specification,
   section 11).
