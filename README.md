@@ -258,9 +258,9 @@ no known data corruption or hang.
 - The sources are hand-aligned and have not been run through Verible, because
   its formatting removes the column alignment of parameters. A flag set that
   keeps both is open.
-- `.ci/run` took 28 minutes on a clean clone on 8 cores (lint 16 s, test
-  914 s, elab 12 s, mutants 733 s), well above the ten-minute aim. The
-  restructure added test modules for the DMA write rates, the paired ports
-  and the review cases, and the store and queue unit tests each take about
-  three minutes per mutant. A machine with 2 cores takes several times as
-  long.
+- `.ci/run` took 25 minutes on a clean clone on 8 cores (lint 14 s, test
+  709 s, elab 16 s, mutants 728 s), well above the ten-minute aim. The
+  top-level modules for the DMA write rates, the paired ports, the ordering
+  cases, the configuration space, error reporting and link-down take most of
+  the test time, and the store and queue unit tests each take about three
+  minutes per mutant. A machine with 2 cores takes several times as long.
