@@ -85,20 +85,6 @@ async def configure(env):
     await set_payload_size(env)
 
 
-def forget_cut_start(agent):
-    """Forget the first valid cycle of a TLP cut by link-down.
-
-    The transmit monitor keeps it over a link-down, so the next TLP's start
-    would not be charged against the new partner's credits.
-    """
-    earlier = agent.link.on_link_down
-
-    def link_down(port):
-        earlier(port)
-        agent.sink.first_valid = -1
-    agent.link.on_link_down = link_down
-
-
 async def flush_bench(dut, watchdog: int = 200_000, partner=None) -> Env:
     """Raw testbench with the model's flush following the stream headers.
 
@@ -106,9 +92,6 @@ async def flush_bench(dut, watchdog: int = 200_000, partner=None) -> Env:
     for some classes.
     """
     env = Env(dut, watchdog=watchdog)
-    env.model.flush.attach(env)
-    for agent in env.ports:
-        forget_cut_start(agent)
     for port, classes in (partner or {}).items():
         env.ports[port].link.partner_init.update(classes)
     await env.start()
