@@ -113,6 +113,8 @@ Signal               Dir Width Description
                                link (Secondary Bus Reset)
 ==================== === ===== ================================================
 
+Ports 1 to 4 also carry the slot signals of section 11.1.
+
 3. TLP Streams
 ==============
 
@@ -393,10 +395,9 @@ A configuration request received on ports 1 to 4 gets UR.
 Messages with implicit routing are handled as follows. Messages routed to the
 root complex go from ports 1 to 4 to port 0, apart from the error messages
 below. Messages routed by address follow the memory table. Vendor-defined
-Type 1 messages terminated locally are discarded. Broadcast, local and
-gathered messages, INTx, PM and slot power messages are part of the port
-services, which are not built yet: they are discarded and counted as
-unsupported posted requests until then. A message routed to the root complex
+Type 1 messages terminated locally are discarded. Broadcast messages from
+port 0, INTx messages, power management messages and Set_Slot_Power_Limit
+are handled by the port services (section 11). A message routed to the root complex
 that arrives at port 0 is unsupported.
 
 ERR_COR, ERR_NONFATAL and ERR_FATAL (Msg without data, routed to the root
@@ -598,7 +599,10 @@ Offset Bits    Field                         Attr  Reset       Meaning
 04h    2       Bus Master Enable             RW    0           Requests from the secondary side
 04h    6       Parity Error Response         RW    0           Enables Status bit 24
 04h    8       SERR# Enable                  RW    0           Enables ERR_NONFATAL and ERR_FATAL
-04h    10      Interrupt Disable             RW    0           Bridge's own INTx (port services)
+04h    10      Interrupt Disable             RW    0           Bridge's own INTx (section 11.3),
+                                                               else RO 0
+04h    19      Interrupt Status              RO    0           Own interrupt pending (section
+                                                               11.3), else 0
 04h    20      Capabilities List             RO    1
 04h    24      Master Data Parity Error      RW1C  0           Poisoned completion received on port
                                                                0 with Parity Error Response set
@@ -636,8 +640,11 @@ Offset Bits    Field                         Attr  Reset       Meaning
 30h    15:0    I/O Base Upper                RW    0000h       Address bits 31:16
 30h    31:16   I/O Limit Upper               RW    0000h       Address bits 31:16
 34h    7:0     Capabilities Pointer          RO    40h
-3Ch    7:0     Interrupt Line                RW    00h         No effect
-3Ch    15:8    Interrupt Pin                 RO    01h         00h when ``INTX_EN=0``
+3Ch    7:0     Interrupt Line                RW    00h         No effect. RO 0 where Interrupt Pin
+                                                               is 00h
+3Ch    15:8    Interrupt Pin                 RO    see meaning 01h on downstream bridges with
+                                                               ``HOTPLUG_EN=1`` and ``INTX_EN=1``,
+                                                               else 00h (section 11.3)
 3Ch    16      Parity Error Response Enable  RW    0           Enables Secondary Status bit 24
 3Ch    17      SERR# Enable                  RW    0           Forwarding of error messages
                                                                received on port k
@@ -700,6 +707,10 @@ Offset Bits    Field                         Attr  Reset       Meaning
 54h    2:0     Max_Payload_Size Supported    RO    010b        512 bytes
 54h    5       Extended Tag Field Supported  RO    1
 54h    15      Role-Based Error Reporting    RO    1
+54h    25:18   Captured Slot Power Limit     RO    00h         Up only, from Set_Slot_Power_Limit
+                Value                                          (section 11.5)
+54h    27:26   Captured Slot Power Limit     RO    00b         Up only
+                Scale
 58h    0       Correctable Error Reporting   RW    0           Enables ERR_COR
                 Enable
 58h    1       Non-Fatal Error Reporting     RW    0           Enables ERR_NONFATAL
@@ -728,10 +739,10 @@ Offset Bits    Field                         Attr  Reset       Meaning
 60h    19:16   Current Link Speed            RO    see meaning S while ``link_up``, else 0h
 60h    25:20   Negotiated Link Width         RO    see meaning 04h while ``link_up``, else 00h
 60h    29      Data Link Layer Link Active   RO    see meaning Down: ``link_up``. Up: 0
-64h    18:0    Slot Capabilities             RO    0
-64h    31:19   Physical Slot Number          RO    see meaning Down with ``HOTPLUG_EN=1``: k.
-                                                               Otherwise 0
-68h    31:0    Slot Control, Slot Status     RO    0
+64h    31:0    Slot Capabilities             RO    0           Down with ``HOTPLUG_EN=1``: section
+                                                               11.2
+68h    31:0    Slot Control, Slot Status     see   0           Down with ``HOTPLUG_EN=1``: section
+                                             11.2              11.2
 6Ch    31:0    Root Control, Capabilities    RO    0
 70h    31:0    Root Status                   RO    0
 74h    31:0    Device Capabilities 2         RO    0
@@ -747,8 +758,7 @@ Offset Bits    Field                         Attr  Reset       Meaning
 ====== ======= ============================= ===== =========== ===================================
 
 Every other bit of Device Control (58h), Link Control (60h) and Link Control 2
-(80h) is RO 0, and Link Status 2 (80h, bits 31:16) reads 0. The slot registers
-belong to the port services, which are not built: no flop exists for them.
+(80h) is RO 0, and Link Status 2 (80h, bits 31:16) reads 0.
 
 The programmed Max_Payload_Size of bridge k sets the ingress check of port k
 (section 6.3). Encodings 000b, 001b and 010b allow 128, 256 and 512 bytes of
@@ -913,3 +923,220 @@ flush_ur       114h   UR completions made by the link-down flush of the port
 The upstream bridge's flush_drop and flush_ur read 0, because port 0 has no
 flush. An error message from below that is discarded under section 6.1 and a
 vendor-defined Type 1 message terminated locally are not counted.
+
+11. Port Services
+=================
+
+The port services are the hot-plug slots of ports 1 to 4, the INTx virtual
+wires, the power management messages and the broadcast of messages from the
+root complex. Hot-plug is present when ``HOTPLUG_EN=1`` and INTx when
+``INTX_EN=1``. The broadcast and the power management messages are present in
+every build.
+
+11.1 Slot signals
+-----------------
+
+Each downstream port k (1 to 4) has the slot signals listed in the following
+table, named with the prefix ``i_pK_`` or ``o_pK_``. The inputs are
+asynchronous and each passes through a two-flop synchronizer, so a change is
+seen by the registers two to three cycles after it. With ``HOTPLUG_EN=0`` the
+inputs are ignored and the outputs are held low.
+
+================ === ===== ======================================================
+Signal           Dir Width Description
+================ === ===== ======================================================
+``attn_button``  in  1     Attention button pressed, debounced by the board
+``presence``     in  1     Adapter present in the slot
+``mrl_open``     in  1     Manually operated retention latch open
+``power_fault``  in  1     Power controller reports a fault
+``power_on``     out 1     Slot power on, the inverse of Power Controller Control
+``attn_ind``     out 2     Attention Indicator Control: 01b on, 10b blink, 11b
+                           off
+``power_ind``    out 2     Power Indicator Control, encoded as ``attn_ind``
+================ === ===== ======================================================
+
+The outputs follow Slot Control from the cycle after the write that changes
+it.
+
+11.2 Slot registers
+-------------------
+
+With ``HOTPLUG_EN=1`` each downstream bridge implements the slot registers of
+its PCI Express capability, listed in the following table.
+
+====== ======= ============================= ===== =========== ===================================
+Offset Bits    Field                         Attr  Reset       Meaning
+====== ======= ============================= ===== =========== ===================================
+64h    0       Attention Button Present      RO    1
+64h    1       Power Controller Present      RO    1
+64h    2       MRL Sensor Present            RO    1
+64h    3       Attention Indicator Present   RO    1
+64h    4       Power Indicator Present       RO    1
+64h    5       Hot-Plug Surprise             RO    0
+64h    6       Hot-Plug Capable              RO    1
+64h    14:7    Slot Power Limit Value        RO    19h         25 W with scale 00b
+64h    16:15   Slot Power Limit Scale        RO    00b
+64h    17      Electromechanical Interlock   RO    0
+                Present
+64h    18      No Command Completed Support  RO    0
+64h    31:19   Physical Slot Number          RO    k
+68h    0       Attention Button Pressed      RW    0
+                Enable
+68h    1       Power Fault Detected Enable   RW    0
+68h    2       MRL Sensor Changed Enable     RW    0
+68h    3       Presence Detect Changed       RW    0
+                Enable
+68h    4       Command Completed Interrupt   RW    0
+                Enable
+68h    5       Hot-Plug Interrupt Enable     RW    0
+68h    7:6     Attention Indicator Control   RW    11b         Off
+68h    9:8     Power Indicator Control       RW    01b         On
+68h    10      Power Controller Control      RW    0           0 power on, 1 power off
+68h    12      Data Link Layer State Changed RW    0
+                Enable
+68h    13      Auto Slot Power Limit Disable RW    0
+68h    16      Attention Button Pressed      RW1C  0           Rising edge of ``attn_button``
+68h    17      Power Fault Detected          RW1C  0           Rising edge of ``power_fault``
+68h    18      MRL Sensor Changed            RW1C  0           Either edge of ``mrl_open``
+68h    19      Presence Detect Changed       RW1C  0           Either edge of ``presence``
+68h    20      Command Completed             RW1C  0           Slot Control written
+68h    21      MRL Sensor State              RO    see meaning ``mrl_open``, synchronized
+68h    22      Presence Detect State         RO    see meaning ``presence``, synchronized
+68h    24      Data Link Layer State Changed RW1C  0           Either edge of ``link_up``
+====== ======= ============================= ===== =========== ===================================
+
+Every other bit of 64h and 68h is RO 0. A configuration write to 68h whose
+byte enable 0 or 1 is set is a command. It updates Slot Control and sets
+Command Completed in the next cycle, because the outputs follow at once. A
+write that touches only bytes 2 and 3 clears status bits and is not a
+command. An event and a clearing write to the same status bit in one cycle
+leave the bit set. With ``HOTPLUG_EN=0`` the whole of 64h and 68h reads 0,
+Slot Implemented (50h bit 24) is 0, and no flop exists for them.
+
+11.3 Bridge interrupts
+----------------------
+
+A downstream bridge has its own interrupt when ``HOTPLUG_EN=1`` and
+``INTX_EN=1``. Its hot-plug interrupt is pending while Hot-Plug Interrupt
+Enable is set and any of the six status bits of the following table is set
+together with its enable.
+
+============================= ===============================================
+Status bit (68h)              Enable bit (68h)
+============================= ===============================================
+16 Attention Button Pressed   0 Attention Button Pressed Enable
+17 Power Fault Detected       1 Power Fault Detected Enable
+18 MRL Sensor Changed         2 MRL Sensor Changed Enable
+19 Presence Detect Changed    3 Presence Detect Changed Enable
+20 Command Completed          4 Command Completed Interrupt Enable
+24 Data Link Layer State      12 Data Link Layer State Changed Enable
+Changed
+============================= ===============================================
+
+The pending state reads in Status bit 19 (Interrupt Status, 04h). The bridge
+asserts INTA while the interrupt is pending and Command bit 10 (Interrupt
+Disable) is clear. Such a bridge has Interrupt Pin 01h, and Interrupt Line,
+Interrupt Disable and Interrupt Status are implemented. Every other bridge,
+the upstream bridge included, has Interrupt Pin 00h, and those three fields
+read 0 with no flop behind them. Without ``INTX_EN`` the slot events are
+polled.
+
+11.4 INTx virtual wires
+-----------------------
+
+With ``INTX_EN=1`` the switch keeps four virtual wires (INTA to INTD) for each
+downstream port. Assert_INTx (codes 20h to 23h) received on port k sets wire
+w of port k, where w is the code's bits 1:0, and Deassert_INTx (24h to 27h)
+clears it. A repeated Assert or Deassert has no further effect. The wires of
+port k are cleared when its ``link_up`` falls and stay clear while it is low.
+A downstream bridge's own interrupt (section 11.3) is wire INTA of its own
+port's set.
+
+The wires of port k are swizzled by the device number of bridge k (k-1): wire
+w of port k drives upstream wire (w + k - 1) mod 4. Each upstream wire is the
+OR of the wires that drive it. The switch keeps the state last sent upstream
+for each of the four wires. While the aggregate differs from that state, the
+lowest differing wire is sent to port 0 as Assert_INTx or Deassert_INTx, and
+its sent state changes when the message is handed to the local writer. The
+message is a 4-dword Msg without data, routing 100b (local), code 20h + w or
+24h + w, the upstream bridge's ID as Requester ID, TC 0, attributes 0, Tag 0
+and bytes 8 to 15 zero.
+
+A message sent because of a message received on port k is queued on port 0
+behind every posted TLP that port k received before that message, so an
+interrupt never passes the writes that preceded it. With ``INTX_EN=0``
+Assert_INTx and Deassert_INTx received on ports 1 to 4 are discarded without
+an error, and no virtual wire exists. Received on port 0 they are
+unsupported in every build.
+
+11.5 Power management messages
+------------------------------
+
+The power management messages are handled as listed in the following table.
+A message received where the table does not list it is unsupported (section
+6.2).
+
+======================== ======= ========= ====================================
+Message                  Code    Received  Outcome
+======================== ======= ========= ====================================
+PM_Active_State_Nak      14h     Port 0    Discarded, no error
+PM_PME                   18h     Port k    Forwarded to port 0 unchanged
+PME_Turn_Off             19h     Port 0    Broadcast (section 11.6), and
+                                           PME_TO_Ack gathering starts
+PME_TO_Ack               1Bh     Port k    Gathered, then discarded
+Set_Slot_Power_Limit     50h     Port 0    Captured by the upstream bridge,
+                                           then discarded
+======================== ======= ========= ====================================
+
+The gathering of PME_TO_Ack is as follows. A PME_Turn_Off received on port 0
+marks every downstream port that receives a copy as awaited. A PME_TO_Ack
+received on an awaited port, or a fall of its ``link_up``, clears its mark.
+When no port is awaited any more, the switch sends one PME_TO_Ack to port 0:
+a 4-dword Msg without data, routing 101b (gathered), code 1Bh, the upstream
+bridge's ID as Requester ID. A PME_Turn_Off that no downstream port receives
+is answered at once in the same way. A PME_TO_Ack on a port that is not
+awaited is discarded. A PME_Turn_Off received while ports are still awaited
+adds its own ports, and one PME_TO_Ack answers both.
+
+Set_Slot_Power_Limit received on port 0 (MsgD, routing 100b, one dword of
+data) sets the upstream bridge's Captured Slot Power Limit Value (54h bits
+25:18) from data byte 0 and Captured Slot Power Limit Scale (54h bits 27:26)
+from bits 1:0 of data byte 1. Both reset to 0 and exist in every build.
+
+With ``HOTPLUG_EN=1`` downstream port k sends Set_Slot_Power_Limit to its link
+when its ``link_up`` rises while Auto Slot Power Limit Disable (68h bit 13) is
+clear, and after every configuration write to its Slot Capabilities (64h),
+whose fields do not change. The message is a MsgD of one dword: routing 100b,
+code 50h, TC 0, Length 1, Requester ID of bridge k, data byte 0 the Slot Power
+Limit Value (19h), data byte 1 the Scale (00b), data bytes 2 and 3 zero.
+
+11.6 Broadcast
+--------------
+
+A message with routing 011b (broadcast from the root complex) received on
+port 0 is copied to every downstream port whose ``link_up`` is high in the
+TLP's routing snapshot. PME_Turn_Off, vendor-defined messages (7Eh, 7Fh) with
+and without data and any other broadcast message are treated alike. Each copy
+is identical to the received TLP. The copies are queued in port order, as
+posted TLPs from port 0, before any later TLP of port 0, so every ordering
+rule of section 7 holds for each copy as for a posted TLP received on port 0
+and forwarded to that port. A broadcast that no port receives is discarded
+without an error.
+
+The first copy uses the cells that port 0's posted credits back, and the
+others use a replication reserve of 51 cells, enough for three copies of the
+largest broadcast (17 cells with 512 bytes of data). When the reserve lacks
+room for the copies of a broadcast, its header waits at port 0, and later TLPs
+wait behind it, until copies have left and freed enough. A broadcast received
+on ports 1 to 4 is unsupported, except a vendor-defined Type 1 message, which
+is discarded without an error.
+
+11.7 Resets
+-----------
+
+A fall of ``link_up`` on port k clears its virtual wires, clears its awaited
+mark and sets its Data Link Layer State Changed bit. ``i_rst_n`` and the core
+reset that follows an upstream link-down reset every register of this section
+to its reset value, clear every wire and the sent state, end any gathering
+without a PME_TO_Ack, and restart the synchronizers. No port services state is
+sticky.

@@ -28,4 +28,5 @@ csw_err_writer.sv
 csw_err_flush.sv
 csw_err.sv
 csw_rst.sv
+csw_svc.sv
 csw_top.sv

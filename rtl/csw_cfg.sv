@@ -35,8 +35,21 @@ module csw_cfg
   // Error controls, status and counters
   output bridge_err_cfg_t [NUM_PORTS-1:0]        o_err_cfg,
   input  bridge_err_set_t [NUM_PORTS-1:0]        i_err_set,
-  input  err_cnt_t [NUM_PORTS-1:0]               i_err_cnt
+  input  err_cnt_t [NUM_PORTS-1:0]               i_err_cnt,
+
+  // Port services
+  output slot_wr_t                               o_slot_wr,
+  input  logic [NUM_PORTS-1:1][31:0]             i_slot_ctl,
+  output logic [NUM_PORTS-1:1]                   o_int_disable,
+  input  logic [NUM_PORTS-1:1]                   i_int_pending,
+  input  logic [9:0]                             i_captured_power
 );
+
+  assign o_slot_wr     = '0;
+  assign o_int_disable = '0;
+
+  logic unused_svc;
+  assign unused_svc = ^{i_slot_ctl, i_int_pending, i_captured_power};
 
   // ===========================================================================
   // Request decode

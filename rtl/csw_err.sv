@@ -66,8 +66,18 @@ module csw_err
   // Error controls, status and counters
   input  bridge_err_cfg_t [NUM_PORTS-1:0]        i_err_cfg,
   output bridge_err_set_t [NUM_PORTS-1:0]        o_err_set,
-  output err_cnt_t [NUM_PORTS-1:0]               o_err_cnt
+  output err_cnt_t [NUM_PORTS-1:0]               o_err_cnt,
+
+  // Port services messages
+  input  logic                                   i_svc_msg_valid,
+  output logic                                   o_svc_msg_ready,
+  input  msg_gen_t                               i_svc_msg
 );
+
+  assign o_svc_msg_ready = 1'b0;
+
+  logic unused_svc;
+  assign unused_svc = ^{i_svc_msg_valid, i_svc_msg};
 
   // ===========================================================================
   // Link-down flush

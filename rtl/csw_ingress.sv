@@ -37,6 +37,8 @@ module csw_ingress
   // Cell writer
   input  logic [PREALLOC-1:0][CELL_W-1:0]        i_pre_cell,
   input  logic                                   i_pre_valid,
+  input  logic [PREALLOC_UP-1:0][CELL_W-1:0]     i_pre_up_cell,
+  input  logic                                   i_pre_up_valid,
   output logic                                   o_wr_req,
   output logic [CELL_W-1:0]                      o_wr_cell,
   output logic [CELL_BITS-1:0]                   o_wr_data,
@@ -64,6 +66,11 @@ module csw_ingress
   output cfg_req_t                               o_cfg_req,
 
   output ing_evt_t                               o_evt,
+  output svc_evt_t                               o_svc_evt,
+
+  // Broadcast copies leaving, port 0 only
+  input  logic [NUM_PORTS-1:0]                   i_repl_ret_valid,
+  input  logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0]  i_repl_ret_cells,
 
   // Pipeline occupancy, for the link-down flush
   output logic                                   o_busy,
@@ -650,6 +657,10 @@ module csw_ingress
   assign o_ret_cls    = d4_ret_cls_r;
   assign o_ret_data   = d4_ret_data_r;
   assign o_evt        = evt_r;
+  assign o_svc_evt    = '0;
+
+  logic unused_repl;
+  assign unused_repl = ^{i_pre_up_cell, i_pre_up_valid, i_repl_ret_valid, i_repl_ret_cells};
 
   always_comb begin
     o_enq_desc           = '0;

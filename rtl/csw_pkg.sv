@@ -38,6 +38,7 @@ package csw_pkg;
   localparam int NUM_SRC     = NUM_PORTS + 1;
   localparam int SRC_W       = 3;
   localparam logic [SRC_W-1:0] SRC_LOCAL = SRC_W'(NUM_PORTS);
+  localparam logic [SRC_W-1:0] SRC_REPL  = SRC_W'(NUM_PORTS + 1);   // return of a broadcast copy, in cells
 
   // ---------------------------------------------------------------------------
   // Flow control
@@ -244,7 +245,46 @@ package csw_pkg;
     logic [2:0]        routing;                    // Type[2:0]
     logic [7:0]        code;
     logic [15:0]       req_id;
+    logic              with_data;                  // MsgD with one dword
+    logic [31:0]       data;                       // byte order as on the wire
   } msg_gen_t;
+
+  // ---------------------------------------------------------------------------
+  // Port services
+  // ---------------------------------------------------------------------------
+  localparam logic [7:0] MSG_ASSERT_INTA  = 8'h20;
+  localparam logic [7:0] MSG_DEASSERT_INTA= 8'h24;
+  localparam logic [7:0] MSG_PME_TO_ACK   = 8'h1B;
+  localparam logic [7:0] MSG_SET_SLOT_PWR = 8'h50;
+  localparam logic [7:0] SLOT_POWER_VALUE = 8'h19;                // 25 W
+  localparam logic [1:0] SLOT_POWER_SCALE = 2'b00;
+  localparam int         REPL_CELLS       = 51;                   // replication reserve
+  localparam int         PREALLOC_UP      = 2 * (NUM_PORTS - 1) + 1;  // port 0 lookahead for copies
+
+  // Local message received, ingress to csw_svc, a one-cycle pulse at the decision
+  typedef enum logic [2:0] {
+    SVC_NONE       = 3'd0,
+    SVC_ASSERT     = 3'd1,                         // Assert_INTx, ports 1 to 4
+    SVC_DEASSERT   = 3'd2,                         // Deassert_INTx, ports 1 to 4
+    SVC_PME_ACK    = 3'd3,                         // PME_TO_Ack, ports 1 to 4
+    SVC_TURN_OFF   = 3'd4,                         // PME_Turn_Off broadcast, port 0
+    SVC_SLOT_POWER = 3'd5                          // Set_Slot_Power_Limit, port 0
+  } svc_kind_e;
+
+  typedef struct packed {
+    svc_kind_e              kind;
+    logic [1:0]             intx;                  // INTA to INTD
+    logic [9:0]             power;                 // {scale, value}
+    logic [NUM_PORTS-1:1]   copies;                // ports given a PME_Turn_Off copy
+  } svc_evt_t;
+
+  // Slot register write, csw_cfg to csw_svc, in the cycle the write is accepted
+  typedef struct packed {
+    logic [NUM_PORTS-1:1]   ctl_wr;                // 68h of downstream bridge k
+    logic [NUM_PORTS-1:1]   cap_wr;                // 64h of downstream bridge k
+    logic [3:0]             be;
+    logic [31:0]            data;                  // register bit order
+  } slot_wr_t;
 
   // ---------------------------------------------------------------------------
   // Non-posted request dropped at egress, answered with UR by csw_err

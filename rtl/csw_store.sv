@@ -16,6 +16,8 @@ module csw_store
   // Cell writers: ingress ports, then the local writer
   output logic [NW-1:0][PREALLOC-1:0][CELL_W-1:0] o_pre_cell,
   output logic [NW-1:0]                          o_pre_valid,
+  output logic [PREALLOC_UP-1:0][CELL_W-1:0]     o_pre_up_cell,
+  output logic                                   o_pre_up_valid,
   input  logic [NW-1:0]                          i_wr_req,
   input  logic [NW-1:0][CELL_W-1:0]              i_wr_cell,
   input  logic [NW-1:0][CELL_BITS-1:0]           i_wr_data,
@@ -355,6 +357,9 @@ module csw_store
     .i_free_row   (bank_free_row),
     .o_free_count (o_free_count)
   );
+
+  assign o_pre_up_cell  = '0;
+  assign o_pre_up_valid = 1'b0;
 
   // ===========================================================================
   // Assertions

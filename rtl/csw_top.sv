@@ -69,6 +69,13 @@ module csw_top
   input  logic               i_p1_link_up,
   output logic               o_p1_link_enable,
   output logic               o_p1_hot_reset,
+  input  logic               i_p1_attn_button,
+  input  logic               i_p1_presence,
+  input  logic               i_p1_mrl_open,
+  input  logic               i_p1_power_fault,
+  output logic               o_p1_power_on,
+  output logic [1:0]         o_p1_attn_ind,
+  output logic [1:0]         o_p1_power_ind,
 
   // Port 2
   input  logic               i_p2_rx_valid,
@@ -99,6 +106,13 @@ module csw_top
   input  logic               i_p2_link_up,
   output logic               o_p2_link_enable,
   output logic               o_p2_hot_reset,
+  input  logic               i_p2_attn_button,
+  input  logic               i_p2_presence,
+  input  logic               i_p2_mrl_open,
+  input  logic               i_p2_power_fault,
+  output logic               o_p2_power_on,
+  output logic [1:0]         o_p2_attn_ind,
+  output logic [1:0]         o_p2_power_ind,
 
   // Port 3
   input  logic               i_p3_rx_valid,
@@ -129,6 +143,13 @@ module csw_top
   input  logic               i_p3_link_up,
   output logic               o_p3_link_enable,
   output logic               o_p3_hot_reset,
+  input  logic               i_p3_attn_button,
+  input  logic               i_p3_presence,
+  input  logic               i_p3_mrl_open,
+  input  logic               i_p3_power_fault,
+  output logic               o_p3_power_on,
+  output logic [1:0]         o_p3_attn_ind,
+  output logic [1:0]         o_p3_power_ind,
 
   // Port 4
   input  logic               i_p4_rx_valid,
@@ -158,7 +179,14 @@ module csw_top
   input  logic [DCRED_W-1:0] i_p4_pfc_data,
   input  logic               i_p4_link_up,
   output logic               o_p4_link_enable,
-  output logic               o_p4_hot_reset
+  output logic               o_p4_hot_reset,
+  input  logic               i_p4_attn_button,
+  input  logic               i_p4_presence,
+  input  logic               i_p4_mrl_open,
+  input  logic               i_p4_power_fault,
+  output logic               o_p4_power_on,
+  output logic [1:0]         o_p4_attn_ind,
+  output logic [1:0]         o_p4_power_ind
 );
 
   localparam int NW = NUM_PORTS + 1;               // cell writers and enqueuers
@@ -196,6 +224,15 @@ module csw_top
   logic [NUM_PORTS-1:0]                            link_up;
   logic [NUM_PORTS-1:0]                            link_enable;
   logic [NUM_PORTS-1:0]                            hot_reset;
+
+  // Slot signals, ports 1 to 4
+  logic [NUM_PORTS-1:1]                            attn_button;
+  logic [NUM_PORTS-1:1]                            presence;
+  logic [NUM_PORTS-1:1]                            mrl_open;
+  logic [NUM_PORTS-1:1]                            power_fault;
+  logic [NUM_PORTS-1:1]                            power_on;
+  logic [NUM_PORTS-1:1][1:0]                       attn_ind;
+  logic [NUM_PORTS-1:1][1:0]                       power_ind;
   logic                                            hot_reset_unused;
 
   assign rx_valid[0]      = i_p0_rx_valid;
@@ -259,6 +296,13 @@ module csw_top
   assign o_p1_tx_data     = dn_tx_data[0];
   assign o_p1_tx_dwen     = dn_tx_dwen[0];
   assign o_p1_hot_reset   = hot_reset[1];
+  assign attn_button[1]   = i_p1_attn_button;
+  assign presence[1]      = i_p1_presence;
+  assign mrl_open[1]      = i_p1_mrl_open;
+  assign power_fault[1]   = i_p1_power_fault;
+  assign o_p1_power_on    = power_on[1];
+  assign o_p1_attn_ind    = attn_ind[1];
+  assign o_p1_power_ind   = power_ind[1];
 
   assign rx_valid[2]      = i_p2_rx_valid;
   assign o_p2_rx_ready    = rx_ready[2];
@@ -289,6 +333,13 @@ module csw_top
   assign o_p2_tx_data     = dn_tx_data[1];
   assign o_p2_tx_dwen     = dn_tx_dwen[1];
   assign o_p2_hot_reset   = hot_reset[2];
+  assign attn_button[2]   = i_p2_attn_button;
+  assign presence[2]      = i_p2_presence;
+  assign mrl_open[2]      = i_p2_mrl_open;
+  assign power_fault[2]   = i_p2_power_fault;
+  assign o_p2_power_on    = power_on[2];
+  assign o_p2_attn_ind    = attn_ind[2];
+  assign o_p2_power_ind   = power_ind[2];
 
   assign rx_valid[3]      = i_p3_rx_valid;
   assign o_p3_rx_ready    = rx_ready[3];
@@ -319,6 +370,13 @@ module csw_top
   assign o_p3_tx_data     = dn_tx_data[2];
   assign o_p3_tx_dwen     = dn_tx_dwen[2];
   assign o_p3_hot_reset   = hot_reset[3];
+  assign attn_button[3]   = i_p3_attn_button;
+  assign presence[3]      = i_p3_presence;
+  assign mrl_open[3]      = i_p3_mrl_open;
+  assign power_fault[3]   = i_p3_power_fault;
+  assign o_p3_power_on    = power_on[3];
+  assign o_p3_attn_ind    = attn_ind[3];
+  assign o_p3_power_ind   = power_ind[3];
 
   assign rx_valid[4]      = i_p4_rx_valid;
   assign o_p4_rx_ready    = rx_ready[4];
@@ -349,6 +407,13 @@ module csw_top
   assign o_p4_tx_data     = dn_tx_data[3];
   assign o_p4_tx_dwen     = dn_tx_dwen[3];
   assign o_p4_hot_reset   = hot_reset[4];
+  assign attn_button[4]   = i_p4_attn_button;
+  assign presence[4]      = i_p4_presence;
+  assign mrl_open[4]      = i_p4_mrl_open;
+  assign power_fault[4]   = i_p4_power_fault;
+  assign o_p4_power_on    = power_on[4];
+  assign o_p4_attn_ind    = attn_ind[4];
+  assign o_p4_power_ind   = power_ind[4];
 
   // ===========================================================================
   // Internal buses
@@ -450,6 +515,23 @@ module csw_top
   bridge_err_set_t [NUM_PORTS-1:0]                 err_set;
   err_cnt_t [NUM_PORTS-1:0]                        err_cnt;
 
+  // Port services
+  svc_evt_t [NUM_PORTS-1:0]                        svc_evt;
+  slot_wr_t                                        slot_wr;
+  logic [NUM_PORTS-1:1][31:0]                      slot_ctl;
+  logic [NUM_PORTS-1:1]                            int_disable;
+  logic [NUM_PORTS-1:1]                            int_pending;
+  logic [9:0]                                      captured_power;
+  logic [NUM_PORTS-1:0][15:0]                      bridge_id;
+  logic                                            svc_msg_valid;
+  logic                                            svc_msg_ready;
+  msg_gen_t                                        svc_msg;
+
+  // Broadcast copies, port 0 lookahead and reserve returns
+  logic [PREALLOC_UP-1:0][CELL_W-1:0]              pre_up_cell;
+  logic                                            pre_up_valid;
+  logic [NUM_PORTS-1:0]                            repl_ret_valid;
+
   // Resets
   logic                                            rst_n_core;
   logic                                            up_hot_reset;
@@ -523,6 +605,11 @@ module csw_top
       .i_cfg_ready  (cfg_ready),
       .o_cfg_req    (cfg_req),
       .o_evt        (ing_evt[0]),
+      .o_svc_evt    (svc_evt[0]),
+      .i_pre_up_cell  (pre_up_cell),
+      .i_pre_up_valid (pre_up_valid),
+      .i_repl_ret_valid (repl_ret_valid),
+      .i_repl_ret_cells (egr_ret_data),
       .o_busy       (ing_busy[0]),
       .o_route_up   (ing_route_up[0])
   );
@@ -575,6 +662,11 @@ module csw_top
       .i_cfg_ready  (1'b0),
       .o_cfg_req    (cfg_req_unused),
       .o_evt        (ing_evt[p]),
+      .o_svc_evt    (svc_evt[p]),
+      .i_pre_up_cell  ('0),
+      .i_pre_up_valid (1'b0),
+      .i_repl_ret_valid ('0),
+      .i_repl_ret_cells ('0),
       .o_busy       (ing_busy[p]),
       .o_route_up   (ing_route_up[p])
     );
@@ -592,6 +684,8 @@ module csw_top
     .i_rst_n      (rst_n_core),
     .o_pre_cell   (pre_cell),
     .o_pre_valid  (pre_valid),
+    .o_pre_up_cell  (pre_up_cell),
+    .o_pre_up_valid (pre_up_valid),
     .i_wr_req     (wr_req),
     .i_wr_cell    (wr_cell),
     .i_wr_data    (wr_data),
@@ -794,7 +888,51 @@ module csw_top
     .o_ur_evt       (cfg_ur),
     .o_err_cfg      (err_cfg),
     .i_err_set      (err_set),
-    .i_err_cnt      (err_cnt)
+    .i_err_cnt      (err_cnt),
+    .o_slot_wr        (slot_wr),
+    .i_slot_ctl       (slot_ctl),
+    .o_int_disable    (int_disable),
+    .i_int_pending    (int_pending),
+    .i_captured_power (captured_power)
+  );
+
+  // ===========================================================================
+  // Port services
+  // ===========================================================================
+  logic [NUM_PORTS-1:0] repl_src;
+
+  for (genvar b = 0; b < NUM_PORTS; b++) begin : g_bridge_id
+    assign bridge_id[b] = err_cfg[b].bdf;
+    assign repl_src[b]  = (egr_ret_src[b] == SRC_REPL);
+  end
+
+  // A broadcast copy returns its cells to ingress 0's reserve
+  assign repl_ret_valid = egr_ret_valid & egr_ret_ready & repl_src;
+
+  csw_svc #(
+    .HOTPLUG_EN (HOTPLUG_EN),
+    .INTX_EN    (INTX_EN)
+  ) u_svc (
+    .i_clk            (i_clk),
+    .i_rst_n          (rst_n_core),
+    .i_svc_evt        (svc_evt),
+    .i_link_up        (link_up),
+    .i_attn_button    (attn_button),
+    .i_presence       (presence),
+    .i_mrl_open       (mrl_open),
+    .i_power_fault    (power_fault),
+    .o_power_on       (power_on),
+    .o_attn_ind       (attn_ind),
+    .o_power_ind      (power_ind),
+    .i_slot_wr        (slot_wr),
+    .o_slot_ctl       (slot_ctl),
+    .i_int_disable    (int_disable),
+    .o_int_pending    (int_pending),
+    .o_captured_power (captured_power),
+    .i_bridge_id      (bridge_id),
+    .o_msg_valid      (svc_msg_valid),
+    .i_msg_ready      (svc_msg_ready),
+    .o_msg            (svc_msg)
   );
 
   // ===========================================================================
@@ -847,7 +985,10 @@ module csw_top
     .o_fc_restart    (fc_restart),
     .i_err_cfg       (err_cfg),
     .o_err_set       (err_set),
-    .o_err_cnt       (err_cnt)
+    .o_err_cnt       (err_cnt),
+    .i_svc_msg_valid (svc_msg_valid),
+    .o_svc_msg_ready (svc_msg_ready),
+    .i_svc_msg       (svc_msg)
   );
 
   // ===========================================================================

@@ -100,6 +100,13 @@ class Env:
         self.rst_n = dut.i_rst_n
         self.ports = [PortAgent(dut, port, self) for port in range(NUM_PORTS)]
 
+        # Slot inputs: an adapter present with its latch closed
+        for port in range(1, NUM_PORTS):
+            getattr(dut, f"i_p{port}_attn_button").value = 0
+            getattr(dut, f"i_p{port}_presence").value = 1
+            getattr(dut, f"i_p{port}_mrl_open").value = 0
+            getattr(dut, f"i_p{port}_power_fault").value = 0
+
         self.model = None
         self.scoreboard = None
         if checkers:
