@@ -40,10 +40,10 @@ HEADER_LINT    := gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c
 LINT_TARGETS   := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS   := $(addprefix elab-,$(BUILDS))
 
-.PHONY: help lint lint-regs test elab model mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: help lint lint-regs test test-minimum elab model mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 help:
-	@echo "targets: lint test elab model mutants size synth clean"
+	@echo "targets: lint test test-minimum elab model mutants size synth clean"
 	@echo "test options: BUILD=\"-GHOTPLUG_EN=0 -GINTX_EN=0\" TESTS=<name>[,<name>] SEED=<n>"
 
 # =============================================================================
@@ -72,6 +72,10 @@ test:
 	BUILD="$(BUILD)" TESTS="$(TESTS)" SEED="$(SEED)" \
 	CSW_RTL_DIR="$(CSW_RTL_DIR)" PYTHONDONTWRITEBYTECODE=1 \
 	python3 -m pytest dv -q -p no:cacheprovider -o empty_parameter_set_mark=fail_at_collect
+
+# The whole suite on the minimum build, for CI
+test-minimum:
+	$(MAKE) --no-print-directory test BUILD="$(PARAMS_minimum)"
 
 # =============================================================================
 # Elaboration

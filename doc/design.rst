@@ -1019,7 +1019,7 @@ stage names the one port it still enqueues to. A header not yet parsed has
 taken no snapshot, and when it is parsed it sees the current link state. The
 occupancy costs 15 flops and about 75 cells per ingress.
 
-8.1 Error Reporting
+8.4 Error Reporting
 -------------------
 
 ``csw_err_report`` turns the event pulses of the five ingress ports

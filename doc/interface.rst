@@ -940,7 +940,9 @@ Each downstream port k (1 to 4) has the slot signals listed in the following
 table, named with the prefix ``i_pK_`` or ``o_pK_``. The inputs are
 asynchronous and each passes through a two-flop synchronizer, so a change is
 seen by the registers two to three cycles after it. With ``HOTPLUG_EN=0`` the
-inputs are ignored and the outputs are held low.
+inputs are ignored and the outputs hold the reset values of Slot Control
+(``power_on`` high, ``attn_ind`` 11b, ``power_ind`` 01b), so a board wired for
+the default build keeps its slots powered.
 
 ================ === ===== ======================================================
 Signal           Dir Width Description
@@ -1005,7 +1007,10 @@ Offset Bits    Field                         Attr  Reset       Meaning
 68h    24      Data Link Layer State Changed RW1C  0           Either edge of ``link_up``
 ====== ======= ============================= ===== =========== ===================================
 
-Every other bit of 64h and 68h is RO 0. A configuration write to 68h whose
+Every other bit of 64h and 68h is RO 0. For three cycles after a reset, the
+event detectors follow the synchronized inputs and ``link_up`` without setting
+a status bit, so an adapter present, a latch open or a link up when the reset
+ends reads in the state bits and raises no event. A configuration write to 68h whose
 byte enable 0 or 1 is set is a command. It updates Slot Control and sets
 Command Completed in the next cycle, because the outputs follow at once. A
 write that touches only bytes 2 and 3 clears status bits and is not a
@@ -1039,7 +1044,8 @@ Disable) is clear. Such a bridge has Interrupt Pin 01h, and Interrupt Line,
 Interrupt Disable and Interrupt Status are implemented. Every other bridge,
 the upstream bridge included, has Interrupt Pin 00h, and those three fields
 read 0 with no flop behind them. Without ``INTX_EN`` the slot events are
-polled.
+polled. The bridge's own interrupt does not depend on its port's link state,
+so an adapter inserted into a slot whose link is down raises it.
 
 11.4 INTx virtual wires
 -----------------------
@@ -1049,8 +1055,8 @@ downstream port. Assert_INTx (codes 20h to 23h) received on port k sets wire
 w of port k, where w is the code's bits 1:0, and Deassert_INTx (24h to 27h)
 clears it. A repeated Assert or Deassert has no further effect. The wires of
 port k are cleared when its ``link_up`` falls and stay clear while it is low.
-A downstream bridge's own interrupt (section 11.3) is wire INTA of its own
-port's set.
+A downstream bridge's own interrupt (section 11.3) drives INTA of its port
+beside these wires and is not cleared by the link state.
 
 The wires of port k are swizzled by the device number of bridge k (k-1): wire
 w of port k drives upstream wire (w + k - 1) mod 4. Each upstream wire is the
@@ -1090,13 +1096,19 @@ Set_Slot_Power_Limit     50h     Port 0    Captured by the upstream bridge,
 
 The gathering of PME_TO_Ack is as follows. A PME_Turn_Off received on port 0
 marks every downstream port that receives a copy as awaited. A PME_TO_Ack
-received on an awaited port, or a fall of its ``link_up``, clears its mark.
+received on an awaited port clears its mark, and a mark is cleared and cannot
+be set while the port's ``link_up`` is low. A mark set by a PME_Turn_Off wins
+over a PME_TO_Ack from the same port in the same cycle.
 When no port is awaited any more, the switch sends one PME_TO_Ack to port 0:
 a 4-dword Msg without data, routing 101b (gathered), code 1Bh, the upstream
 bridge's ID as Requester ID. A PME_Turn_Off that no downstream port receives
 is answered at once in the same way. A PME_TO_Ack on a port that is not
 awaited is discarded. A PME_Turn_Off received while ports are still awaited
-adds its own ports, and one PME_TO_Ack answers both.
+adds its own ports, and one PME_TO_Ack answers both. A PME_Turn_Off received
+after the last mark has cleared but before that PME_TO_Ack has been handed to
+the local writer starts a gathering of its own, answered by a second
+PME_TO_Ack. The message code of PME_TO_Ack is 1Bh, as the base specification
+gives it. cocotbext-pcie 0.2.16 lists 1Ah for it, which is not followed.
 
 Set_Slot_Power_Limit received on port 0 (MsgD, routing 100b, one dword of
 data) sets the upstream bridge's Captured Slot Power Limit Value (54h bits
@@ -1105,8 +1117,13 @@ from bits 1:0 of data byte 1. Both reset to 0 and exist in every build.
 
 With ``HOTPLUG_EN=1`` downstream port k sends Set_Slot_Power_Limit to its link
 when its ``link_up`` rises while Auto Slot Power Limit Disable (68h bit 13) is
-clear, and after every configuration write to its Slot Capabilities (64h),
-whose fields do not change. The message is a MsgD of one dword: routing 100b,
+clear, and after a configuration write to its Slot Capabilities (64h), whose
+fields do not change, while its ``link_up`` is high. At most one such message
+of a port is waiting or queued at a time: a request made while one is queued
+is merged with it, and a request still waiting when ``link_up`` falls is
+dropped. A message already queued when the link falls is dropped by the
+flush, or, if the writer queues it after the flush has ended, it is sent
+after the link comes back, beside the one its link-up sends. The message is a MsgD of one dword: routing 100b,
 code 50h, TC 0, Length 1, Requester ID of bridge k, data byte 0 the Slot Power
 Limit Value (19h), data byte 1 the Scale (00b), data bytes 2 and 3 zero.
 
@@ -1127,9 +1144,15 @@ The first copy uses the cells that port 0's posted credits back, and the
 others use a replication reserve of 51 cells, enough for three copies of the
 largest broadcast (17 cells with 512 bytes of data). When the reserve lacks
 room for the copies of a broadcast, its header waits at port 0, and later TLPs
-wait behind it, until copies have left and freed enough. A broadcast received
-on ports 1 to 4 is unsupported, except a vendor-defined Type 1 message, which
-is discarded without an error.
+wait behind it, until copies have left and freed enough. The reserve waits only
+for broadcasts that are well formed: a broadcast whose Length exceeds the
+Max_Payload_Size of the snapshot makes no extra copy and is dropped as
+malformed (section 6.3). The ports that receive copies are those whose
+``link_up`` is high when the broadcast is admitted, after any wait. A broadcast
+waiting for the reserve holds port 0 for as long as a port holding an earlier
+copy withholds posted credits. A broadcast received on ports 1 to 4 is
+unsupported, except a vendor-defined Type 1 message, which is discarded without
+an error.
 
 11.7 Resets
 -----------
@@ -1139,4 +1162,12 @@ mark and sets its Data Link Layer State Changed bit. ``i_rst_n`` and the core
 reset that follows an upstream link-down reset every register of this section
 to its reset value, clear every wire and the sent state, end any gathering
 without a PME_TO_Ack, and restart the synchronizers. No port services state is
-sticky.
+sticky. A Slot Control write accepted in the cycle of an upstream link-down can
+show on the slot outputs for one cycle before the core reset clears it.
+
+The base specification lets a receiver treat Assert_INTx or Deassert_INTx
+travelling downstream as malformed, and makes INTx, power management and
+Set_Slot_Power_Limit messages with a Traffic Class other than 0 malformed.
+Neither check is made, because cocotbext-pcie implements neither: INTx received
+on port 0 is unsupported, and the Traffic Class of these messages is
+ignored.
