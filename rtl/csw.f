@@ -28,5 +28,6 @@ csw_err_writer.sv
 csw_err_flush.sv
 csw_err.sv
 csw_rst.sv
+csw_sync.sv
 csw_svc.sv
 csw_top.sv
