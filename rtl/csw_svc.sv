@@ -137,6 +137,22 @@ module csw_svc
   // Hot-plug slots
   // ===========================================================================
   if (HOTPLUG_EN) begin : g_hotplug
+    logic [1:0] settle_r;
+    logic       settled;
+
+    // Slot input edges are ignored for three cycles after reset, until the
+    // synchronizers and the previous samples both hold the inputs. An input
+    // already high at reset is then never taken for an event.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        settle_r <= '0;
+      end else if (!settled) begin
+        settle_r <= settle_r + 2'd1;
+      end
+    end
+
+    assign settled = (settle_r == 2'd3);
+
     for (genvar k = 1; k < NUM_PORTS; k++) begin : g_slot
       logic        attn;
       logic        fault;
@@ -204,10 +220,10 @@ module csw_svc
       // Slot Status: an event wins over a clearing write in the same cycle
       always_comb begin
         status_set           = '0;
-        status_set[SS_ABP]   = attn && !attn_prev_r;
-        status_set[SS_PFD]   = fault && !fault_prev_r;
-        status_set[SS_MRLSC] = mrl ^ mrl_prev_r;
-        status_set[SS_PDC]   = present ^ present_prev_r;
+        status_set[SS_ABP]   = settled && attn && !attn_prev_r;
+        status_set[SS_PFD]   = settled && fault && !fault_prev_r;
+        status_set[SS_MRLSC] = settled && (mrl ^ mrl_prev_r);
+        status_set[SS_PDC]   = settled && (present ^ present_prev_r);
         status_set[SS_CC]    = command;
         status_set[SS_DLLSC] = link_edge;
 

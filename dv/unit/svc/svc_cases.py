@@ -517,3 +517,7 @@ async def test_reset_mid_traffic(dut):
     assert PME_ACK_MSG in env.sent(start), env.sent(start)
     # No ack is owed from before the reset
     assert env.sent(start).count(PME_ACK_MSG) == 1
+    # A pin high through the reset is a state, not an event
+    if HOTPLUG:
+        for k in DOWN:
+            assert env.slot_value(k) >> PDS & 1 and not env.slot_value(k) >> PDC & 1, hex(env.slot_value(k))

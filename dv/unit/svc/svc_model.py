@@ -59,6 +59,7 @@ class SvcModel:
         self.synced = {k: {name: 0 for name in SLOT_INPUTS} for k in DOWN}
         self.prev = {k: {name: 0 for name in SLOT_INPUTS} for k in DOWN}
         self.link_prev = {k: 0 for k in DOWN}
+        self.clocks = 0                 # edges since reset, for the settling of the pins
         self.ctl = {k: CTL_RESET for k in DOWN}
         self.status = {k: 0 for k in DOWN}
         self.sspl_owed = {k: 0 for k in DOWN}
@@ -207,14 +208,17 @@ class SvcModel:
             ctl_wr = bit(slot_wr["ctl_wr"], k - 1)
             link_rise = link_up[k] and not self.link_prev[k]
 
+            # Pin edges count once the synchronizer and the previous sample
+            # both hold a sample taken after the reset
             events = 0
-            if synced["attn"] and not prev["attn"]:
+            settled = self.clocks >= 3
+            if settled and synced["attn"] and not prev["attn"]:
                 events |= 1 << ABP
-            if synced["fault"] and not prev["fault"]:
+            if settled and synced["fault"] and not prev["fault"]:
                 events |= 1 << PFD
-            if synced["mrl"] != prev["mrl"]:
+            if settled and synced["mrl"] != prev["mrl"]:
                 events |= 1 << MRLSC
-            if synced["present"] != prev["present"]:
+            if settled and synced["present"] != prev["present"]:
                 events |= 1 << PDC
             if ctl_wr and slot_wr["be"] & 0b11:
                 events |= 1 << CC
@@ -239,3 +243,4 @@ class SvcModel:
             self.synced[k] = dict(self.stage1[k])
             self.stage1[k] = {name: slot_in[name][k] for name in SLOT_INPUTS}
             self.link_prev[k] = link_up[k]
+        self.clocks += 1
