@@ -448,7 +448,7 @@ module csw_svc
           index = index - (REQ_W + 1)'(NUM_REQ);
         end
         if (req[index[REQ_W-1:0]]) begin
-          grant        = '0;
+          grant                   = '0;
           grant[index[REQ_W-1:0]] = 1'b1;
         end
       end
