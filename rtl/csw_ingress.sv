@@ -203,6 +203,7 @@ module csw_ingress
   logic [CELL_W-1:0]        d4_disc_cell1_r;
   logic [CELL_CNT_W-1:0]    d4_disc_cells_r;
   ing_evt_t                 evt_r;
+  svc_evt_t                 svc_evt_r;
 
   assign port_up = i_port_up[PORT_ID];
 
@@ -303,6 +304,16 @@ module csw_ingress
 
   assign snap_up = (p1_up_r & ~OWN_PORT) | (i_port_up & OWN_PORT);
 
+  // Set_Slot_Power_Limit data is dword 4 of the header beat on port 0:
+  // Scale from data byte 1 bits 1:0, Value from data byte 0
+  logic [9:0] power;
+
+  if ((PORT_ID == 0) && (BEAT_DW * 32 >= HDR_BITS + 32)) begin : g_power
+    assign power = p1_data_r[HDR_BITS+:10];
+  end else begin : g_no_power
+    assign power = '0;
+  end
+
   csw_ingress_decode #(
     .PORT_ID (PORT_ID)
   ) u_decode (
@@ -311,6 +322,7 @@ module csw_ingress
     .i_parse       (parse),
     .i_slot        (alloc_ptr_r),
     .i_hdr         (hdr),
+    .i_power       (power),
     .i_bridge_cfg  (i_bridge_cfg),
     .i_port_up     (snap_up),
     .o_info        (info),
@@ -587,6 +599,7 @@ module csw_ingress
   logic                  is_ur_cpl;
   logic                  is_drop;
   ing_evt_t              evt_nxt;
+  svc_evt_t              svc_nxt;
 
   assign head       = sl_info_r[free_ptr_r];
   assign head_cells = sl_cells_r[free_ptr_r];
@@ -601,6 +614,7 @@ module csw_ingress
     is_ur_cpl = 1'b0;
     is_drop   = 1'b0;
     evt_nxt   = '0;
+    svc_nxt   = '0;
     if (sl_abandon_r[free_ptr_r]) begin
       is_drop = 1'b1;
     end else if (sl_overflow_r[free_ptr_r]) begin
@@ -633,6 +647,9 @@ module csw_ingress
         default: begin
           is_drop            = 1'b1;
           evt_nxt.sys_err_rx = head.sys_err;
+          svc_nxt.kind       = head.svc;
+          svc_nxt.intx       = head.intx;
+          svc_nxt.power      = head.power;
         end
       endcase
     end
@@ -657,7 +674,7 @@ module csw_ingress
   assign o_ret_cls    = d4_ret_cls_r;
   assign o_ret_data   = d4_ret_data_r;
   assign o_evt        = evt_r;
-  assign o_svc_evt    = '0;
+  assign o_svc_evt    = svc_evt_r;
 
   logic unused_repl;
   assign unused_repl = ^{i_pre_up_cell, i_pre_up_valid, i_repl_ret_valid, i_repl_ret_cells};
@@ -706,8 +723,10 @@ module csw_ingress
       d4_ret_r     <= 1'b0;
       d4_barrier_r <= 1'b0;
       evt_r        <= '0;
+      svc_evt_r    <= '0;
     end else begin
-      evt_r <= take ? evt_nxt : '0;
+      evt_r     <= take ? evt_nxt : '0;
+      svc_evt_r <= take ? svc_nxt : '0;
       if (take) begin
         d4_valid_r   <= 1'b1;
         d4_enq_r     <= is_fwd || is_ur_cpl;
@@ -797,7 +816,7 @@ module csw_ingress
   end
 
   logic unused_fields;
-  assign unused_fields = head.known ^ cfg_r.request;
+  assign unused_fields = head.known ^ cfg_r.request ^ head.bcast;
 
   // ===========================================================================
   // Pipeline occupancy

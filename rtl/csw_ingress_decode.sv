@@ -15,6 +15,7 @@ module csw_ingress_decode
   input  logic                        i_parse,
   input  logic [SLOT_W-1:0]           i_slot,
   input  logic [HDR_BITS-1:0]         i_hdr,
+  input  logic [9:0]                  i_power,
   input  bridge_cfg_t [NUM_PORTS-1:0] i_bridge_cfg,
   input  logic [NUM_PORTS-1:0]        i_port_up,
 
@@ -163,12 +164,25 @@ module csw_ingress_decode
   // ===========================================================================
   // Routing method
   // ===========================================================================
+  // Port services codes are accepted only with the routing and port listed
+  // for them, and are unsupported otherwise.
   route_kind_e kind;
-  logic        svc_msg;
+  logic [2:0]  msg_route;
+  logic        svc_code;
+  logic        intx_code;
+  logic        vdm_type1;
+  logic        local_ok;
+  logic        gather_ok;
+  logic        slot_power;
 
-  assign svc_msg = (msg_code == MSG_PM_NAK) || (msg_code == MSG_PM_PME) || (msg_code == MSG_PME_OFF)
-                   || (msg_code == MSG_PME_ACK) || (msg_code[7:3] == MSG_INTX_HI)
-                   || (msg_code == MSG_SLOT_PWR);
+  assign msg_route  = tlp_type[2:0];
+  assign intx_code  = (msg_code[7:3] == MSG_INTX_HI);
+  assign vdm_type1  = (msg_code == MSG_VDM_TYPE1);
+  assign svc_code   = (msg_code == MSG_PM_NAK) || (msg_code == MSG_PM_PME) || (msg_code == MSG_PME_OFF)
+                      || (msg_code == MSG_PME_ACK) || intx_code || (msg_code == MSG_SLOT_PWR);
+  assign slot_power = (PORT_ID == 0) && (msg_code == MSG_SLOT_PWR) && has_data && (len_field == 10'd1);
+  assign local_ok   = (PORT_ID == 0) ? ((msg_code == MSG_PM_NAK) || slot_power) : intx_code;
+  assign gather_ok  = (PORT_ID != 0) && (msg_code == MSG_PME_ACK);
 
   always_comb begin
     kind = RK_UR;
@@ -181,16 +195,36 @@ module csw_ingress_decode
     end else if (is_cpl) begin
       kind = RK_ID;
     end else if (is_msg) begin
-      if (svc_msg) begin
-        kind = RK_UR;
+      case (msg_route)
+        MSG_RT_RC:    kind = (svc_code && (msg_code != MSG_PM_PME)) ? RK_UR : RK_TO_RC;
+        MSG_RT_ADDR:  kind = svc_code ? RK_UR : RK_MSG_ADR;
+        MSG_RT_ID:    kind = svc_code ? RK_UR : RK_ID;
+        MSG_RT_BCAST: kind = ((PORT_ID != 0) && vdm_type1) ? RK_SILENT : RK_UR;
+        MSG_RT_LOCAL: kind = (vdm_type1 || local_ok) ? RK_SILENT : RK_UR;
+        MSG_RT_GATH:  kind = gather_ok ? RK_SILENT : RK_UR;
+        default:      kind = RK_UR;
+      endcase
+    end
+  end
+
+  // Local message event
+  svc_kind_e svc;
+
+  always_comb begin
+    svc = SVC_NONE;
+    if (is_msg) begin
+      if (PORT_ID == 0) begin
+        if ((msg_route == MSG_RT_BCAST) && (msg_code == MSG_PME_OFF)) begin
+          svc = SVC_TURN_OFF;
+        end else if ((msg_route == MSG_RT_LOCAL) && slot_power) begin
+          svc = SVC_SLOT_POWER;
+        end
       end else begin
-        case (tlp_type[2:0])
-          MSG_RT_RC:    kind = RK_TO_RC;
-          MSG_RT_ADDR:  kind = RK_MSG_ADR;
-          MSG_RT_ID:    kind = RK_ID;
-          MSG_RT_LOCAL: kind = (msg_code == MSG_VDM_TYPE1) ? RK_SILENT : RK_UR;
-          default:      kind = RK_UR;
-        endcase
+        if ((msg_route == MSG_RT_LOCAL) && intx_code) begin
+          svc = msg_code[2] ? SVC_DEASSERT : SVC_ASSERT;
+        end else if ((msg_route == MSG_RT_GATH) && gather_ok) begin
+          svc = SVC_PME_ACK;
+        end
       end
     end
   end
@@ -470,6 +504,10 @@ module csw_ingress_decode
     o_info.tc      = tc;
     o_info.attr    = {hdr_byte(i_hdr, 1)[2], hdr_byte(i_hdr, 2)[5:4]};
     o_info.cpl_bus = (PORT_ID == 0) ? i_bridge_cfg[0].pri_bus : i_bridge_cfg[0].sec_bus;
+    o_info.bcast   = (PORT_ID == 0) && is_msg && (msg_route == MSG_RT_BCAST);
+    o_info.svc     = svc;
+    o_info.intx    = (PORT_ID != 0) ? msg_code[1:0] : 2'd0;
+    o_info.power   = (PORT_ID == 0) ? i_power : 10'd0;
   end
 
   // ===========================================================================

@@ -18,6 +18,8 @@ from unit_run import BRIDGE_CFG, CFG_REQ, DESC, LINK, pack, unpack
 PORTS      = 5
 P, NP, CPL = 0, 1, 2
 CELL_DW    = 8
+SVC_EVT    = [("kind", 3), ("intx", 2), ("power", 10), ("copies", 4)]
+SVC_NONE, SVC_ASSERT, SVC_DEASSERT, SVC_PME_ACK, SVC_TURN_OFF, SVC_SLOT_POWER = range(6)
 EVT_BITS   = ["sys_err_rx", "poisoned_cpl", "poisoned", "cpl_drop", "ur_posted", "ur_np", "overflow", "malformed"]   # lsb first
 UP_BUS     = 0x10
 INT_BUS    = 0x11
@@ -58,6 +60,8 @@ class IngressEnv:
         self.cfg = []
         self.ret = []
         self.evt = []
+        self.svc = []
+        self.repl_ret = []
         self.beats = []
         self.gnt_rate = 1.0
         self.gnt_wait = 0
@@ -91,6 +95,10 @@ class IngressEnv:
         dut.i_enq_ready.value = 0
         dut.i_cfg_ready.value = 0
         dut.i_ret_ready.value = 0
+        dut.i_pre_up_valid.value = 0
+        dut.i_pre_up_cell.value = 0
+        dut.i_repl_ret_valid.value = 0
+        dut.i_repl_ret_cells.value = 0
         self.drive_cfg()
         self.drive_cl()
         self.drive_pre()
@@ -197,6 +205,9 @@ class IngressEnv:
             for i, name in enumerate(EVT_BITS):
                 if evt >> i & 1:
                     self.evt.append(name)
+            svc = unpack(SVC_EVT, int(dut.o_svc_evt.value))
+            if svc["kind"]:
+                self.svc.append(svc)
 
     async def cut_link(self, after_beats: int, down_cycles: int = 20):
         """Drop link-up once after_beats beats of the queued TLP have been taken."""
@@ -857,5 +868,116 @@ async def test_d3hot_forwarding(dut):
         await expect(wire(mrd(mem_addr(peer), 4, tag=9)), "ur_np", what="peer read to a bridge in D3hot")
         await expect(wire(mwr(host, 4, tag=10)), "forward", 0, what="write upstream, a peer in D3hot")
     d3hot([])
+    assert not failures, "\n".join(failures)
+    env.check()
+
+
+# -----------------------------------------------------------------------------
+# Local messages
+# -----------------------------------------------------------------------------
+RT_BCAST, RT_LOCAL, RT_GATHER = 0b011, 0b100, 0b101
+PM_NAK, PM_PME, PME_TURN_OFF, PME_TO_ACK, SET_SLOT_POWER = 0x14, 0x18, 0x19, 0x1B, 0x50
+
+
+def msgd(route: int, code: int, requester: int, payload: bytes, target: int = 0) -> bytes:
+    """Message with data; payload is whole dwords in wire order."""
+    dw0 = (0b011 << 29) | ((0b10000 | route) << 24) | (len(payload) // 4 & 0x3ff)
+    dw1 = (requester << 16) | code
+    head = b"".join(dw.to_bytes(4, "big") for dw in (dw0, dw1, target >> 32, target & 0xFFFF_FFFF))
+    return head + payload
+
+
+async def message_outcome(env, data: bytes, cut: int = 0) -> tuple:
+    """Send one TLP on an idle port and return (enqueues, events, discards, service events)."""
+    await env.idle(4)
+    marks = (len(env.enq), len(env.evt), len(env.disc), len(env.svc))
+    env.send(data, cut=cut)
+    await env.idle(40)
+    return env.enq[marks[0]:], env.evt[marks[1]:], env.disc[marks[2]:], env.svc[marks[3]:]
+
+
+@cocotb.test()
+async def test_local_messages(dut):
+    """INTx, power management and slot power messages by port and routing."""
+    env = IngressEnv(dut)
+    await env.start()
+    failures = []
+    requester = 0x2100 if env.port else 0x0000
+    power_data = bytes([0x7A, 0x02, 0x00, 0x00])
+
+    def discard(kind=SVC_NONE, **fields):
+        return ("discard", kind, fields)
+
+    unsupported = ("ur", SVC_NONE, {})
+    upstream = ("upstream", SVC_NONE, {})
+    if env.port == 0:
+        cases = [
+            ("PM_Active_State_Nak", msg(RT_LOCAL, PM_NAK, requester), discard()),
+            ("Set_Slot_Power_Limit", msgd(RT_LOCAL, SET_SLOT_POWER, requester, power_data),
+             discard(SVC_SLOT_POWER, power=0x27A)),
+            ("Set_Slot_Power_Limit, scale 3", msgd(RT_LOCAL, SET_SLOT_POWER, requester,
+                                                   bytes([0x19, 0xFF, 0xFF, 0xFF])),
+             discard(SVC_SLOT_POWER, power=0x319)),
+            ("Set_Slot_Power_Limit without data", msg(RT_LOCAL, SET_SLOT_POWER, requester), unsupported),
+            ("Set_Slot_Power_Limit, Length 2", msgd(RT_LOCAL, SET_SLOT_POWER, requester, power_data * 2),
+             unsupported),
+            ("Assert_INTA", msg(RT_LOCAL, 0x20, requester), unsupported),
+            ("Deassert_INTC", msg(RT_LOCAL, 0x26, requester), unsupported),
+            ("PME_TO_Ack", msg(RT_GATHER, PME_TO_ACK, requester), unsupported),
+            ("PM_PME", msg(RT_RC, PM_PME, requester), unsupported),
+            ("vendor Type 1, local", msg(RT_LOCAL, 0x7F, requester), discard()),
+        ]
+    else:
+        cases = [
+            ("Assert_INTA", msg(RT_LOCAL, 0x20, requester), discard(SVC_ASSERT, intx=0)),
+            ("Assert_INTB", msg(RT_LOCAL, 0x21, requester), discard(SVC_ASSERT, intx=1)),
+            ("Deassert_INTC", msg(RT_LOCAL, 0x26, requester), discard(SVC_DEASSERT, intx=2)),
+            ("Deassert_INTD", msg(RT_LOCAL, 0x27, requester), discard(SVC_DEASSERT, intx=3)),
+            ("PME_TO_Ack", msg(RT_GATHER, PME_TO_ACK, requester), discard(SVC_PME_ACK)),
+            ("PM_PME", msg(RT_RC, PM_PME, requester), upstream),
+            ("vendor Type 1 broadcast", msg(RT_BCAST, 0x7F, requester), discard()),
+            ("vendor Type 0 broadcast", msg(RT_BCAST, 0x7E, requester), unsupported),
+            ("PME_Turn_Off", msg(RT_BCAST, PME_TURN_OFF, requester), unsupported),
+            ("Set_Slot_Power_Limit", msgd(RT_LOCAL, SET_SLOT_POWER, requester, power_data), unsupported),
+            ("PM_Active_State_Nak", msg(RT_LOCAL, PM_NAK, requester), unsupported),
+            ("Assert_INTA to the root complex", msg(RT_RC, 0x20, requester), unsupported),
+            ("PME_TO_Ack, local", msg(RT_LOCAL, PME_TO_ACK, requester), unsupported),
+            ("PM_PME, local", msg(RT_LOCAL, PM_PME, requester), unsupported),
+            ("PME_TO_Ack by ID", msg(RT_ID, PME_TO_ACK, requester, 0x40 << 56), unsupported),
+        ]
+    for what, data, (outcome, kind, fields) in cases:
+        enq, evt, disc, svc = await message_outcome(env, data)
+        if outcome == "discard":
+            good = not enq and not evt and len(disc) == 1
+        elif outcome == "upstream":
+            good = len(enq) == 1 and enq[0]["port"] == 0 and enq[0]["cls"] == P and not evt and not disc \
+                and env.chain(enq[0]["desc"]["cell0"], len(data) // 4) == data
+        else:
+            good = not enq and evt == ["ur_posted"] and len(disc) == 1
+        if not good:
+            failures.append(f"{what}: expected {outcome}, got {enq} {evt} {disc}")
+        if kind == SVC_NONE:
+            if svc:
+                failures.append(f"{what}: unexpected service event {svc}")
+        elif len(svc) != 1 or svc[0]["kind"] != kind or any(svc[0][k] != v for k, v in fields.items()) \
+                or svc[0]["copies"] != 0:
+            failures.append(f"{what}: service event {svc}, expected kind {kind} {fields}")
+
+    # Malformed and overflowing local messages raise no service event
+    local = msgd(RT_LOCAL, SET_SLOT_POWER, requester, power_data) if env.port == 0 \
+        else msg(RT_LOCAL, 0x23, requester)
+    enq, evt, disc, svc = await message_outcome(env, local + b"\0\0\0\0")
+    if enq or evt != ["malformed"] or svc:
+        failures.append(f"malformed local message: {enq} {evt} {svc}")
+    env.cl[P] = [int(dut.o_cr_hdr.value) & 0xff, 2000]
+    env.drive_cl()
+    enq, evt, disc, svc = await message_outcome(env, local)
+    if enq or evt != ["overflow"] or svc or disc:
+        failures.append(f"overflowing local message: {enq} {evt} {disc} {svc}")
+    env.cl[P] = [200, 2000]
+    env.drive_cl()
+    enq, evt, disc, svc = await message_outcome(env, local)
+    if enq or evt or len(svc) != 1:
+        failures.append(f"local message after the overflow: {enq} {evt} {svc}")
     assert not failures, "\n".join(failures)
     env.check()
