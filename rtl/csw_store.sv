@@ -342,15 +342,25 @@ module csw_store
   // ===========================================================================
   // Free lists and preallocation
   // ===========================================================================
+  // Writer 0 keeps the lookahead of broadcast copies where the store can
+  // back it, and none in the small builds.
+  localparam int UP_DEPTH = (CELLS >= 4 * (PORTS * PREALLOC + PREALLOC_UP)) ? PREALLOC_UP : PREALLOC;
+
+  logic [UP_DEPTH-1:0][CELL_W-1:0] up_cell;
+  logic                            up_valid;
+
   csw_store_free #(
-    .WRITERS (NW),
-    .CELLS   (CELLS),
-    .BANKS   (BANKS)
+    .WRITERS  (NW),
+    .CELLS    (CELLS),
+    .BANKS    (BANKS),
+    .UP_DEPTH (UP_DEPTH)
   ) u_free (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .o_pre_cell   (o_pre_cell),
     .o_pre_valid  (o_pre_valid),
+    .o_up_cell    (up_cell),
+    .o_up_valid   (up_valid),
     .i_pop_req    (i_wr_req & i_wr_pop),
     .i_pop        (o_wr_gnt & i_wr_pop),
     .i_free_valid (bank_free_valid),
@@ -358,8 +368,15 @@ module csw_store
     .o_free_count (o_free_count)
   );
 
-  assign o_pre_up_cell  = '0;
-  assign o_pre_up_valid = 1'b0;
+  if (UP_DEPTH == PREALLOC_UP) begin : g_up
+    assign o_pre_up_cell  = up_cell;
+    assign o_pre_up_valid = up_valid;
+  end else begin : g_no_up
+    logic unused_up;
+    assign unused_up      = ^{up_cell, up_valid};
+    assign o_pre_up_cell  = '0;
+    assign o_pre_up_valid = 1'b0;
+  end
 
   // ===========================================================================
   // Assertions

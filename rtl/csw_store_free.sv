@@ -8,6 +8,7 @@ module csw_store_free
   parameter int  WRITERS = 6,
   parameter int  CELLS   = 1024,
   parameter int  BANKS   = 4,
+  parameter int  UP_DEPTH = PREALLOC,              // cells held by writer 0
   localparam int COUNT_W = CELL_W + 1,
   localparam int ROW_W   = $clog2(CELLS / BANKS)
 ) (
@@ -16,6 +17,8 @@ module csw_store_free
 
   output logic [WRITERS-1:0][PREALLOC-1:0][CELL_W-1:0] o_pre_cell,
   output logic [WRITERS-1:0]                           o_pre_valid,
+  output logic [UP_DEPTH-1:0][CELL_W-1:0]              o_up_cell,
+  output logic                                         o_up_valid,
   input  logic [WRITERS-1:0]                           i_pop_req,
   input  logic [WRITERS-1:0]                           i_pop,
 
@@ -34,7 +37,8 @@ module csw_store_free
   localparam int WORD_W     = LANES * ROW_W;
   localparam int LIST_WORDS = (ROWS / LANES > 2) ? ROWS / LANES : 2;
   localparam int LIST_W     = $clog2(LIST_WORDS);
-  localparam int HELD       = WRITERS * PREALLOC;
+  localparam int HELD       = (WRITERS - 1) * PREALLOC + UP_DEPTH;
+  localparam int DEPTH_MAX  = (UP_DEPTH > PREALLOC) ? UP_DEPTH : PREALLOC;
 
   // Writers start with cells 0 to HELD-1 when the store is large enough, so
   // o_pre_valid is high in the first cycle after reset.
@@ -43,6 +47,15 @@ module csw_store_free
   // Rows of a bank taken by the preload, where its counter starts
   function automatic int fresh_start(input int bank);
     return PRELOAD ? (HELD - bank + BANKS - 1) / BANKS : 0;
+  endfunction
+
+  // Writer 0 holds a deeper lookahead for the copies of a broadcast
+  function automatic int depth(input int writer);
+    return (writer == 0) ? UP_DEPTH : PREALLOC;
+  endfunction
+
+  function automatic int first_held(input int writer);
+    return (writer == 0) ? 0 : UP_DEPTH + (writer - 1) * PREALLOC;
   endfunction
 
   // ===========================================================================
@@ -181,11 +194,11 @@ module csw_store_free
   // ===========================================================================
   // Writer preallocation
   // ===========================================================================
-  logic [WRITERS-1:0][PREALLOC-1:0][CELL_W-1:0] slot_r;
-  logic [WRITERS-1:0][PREALLOC-1:0][CELL_W-1:0] slot_nxt;
-  logic [WRITERS-1:0][PREALLOC-1:0]             slot_load;
-  logic [WRITERS-1:0][PREALLOC-1:0]             held_r;
-  logic [WRITERS-1:0][PREALLOC-1:0]             held_nxt;
+  logic [WRITERS-1:0][DEPTH_MAX-1:0][CELL_W-1:0] slot_r;
+  logic [WRITERS-1:0][DEPTH_MAX-1:0][CELL_W-1:0] slot_nxt;
+  logic [WRITERS-1:0][DEPTH_MAX-1:0]             slot_load;
+  logic [WRITERS-1:0][DEPTH_MAX-1:0]             held_r;
+  logic [WRITERS-1:0][DEPTH_MAX-1:0]             held_nxt;
   logic [WRITERS-1:0][BANK_W-1:0]               pref_r;
   logic [WRITERS-1:0][BANK_W-1:0]               pref_nxt;
 
@@ -197,14 +210,21 @@ module csw_store_free
   logic [BANKS-1:0][WRITERS-1:0]                offer;
   logic [BANKS-1:0][WRITERS-1:0]                pick;
 
-  assign o_pre_cell = slot_r;
+  always_comb begin
+    for (int w = 0; w < WRITERS; w++) begin
+      o_pre_cell[w] = slot_r[w][PREALLOC-1:0];
+    end
+  end
+
+  assign o_up_cell  = slot_r[0][UP_DEPTH-1:0];
+  assign o_up_valid = held_r[0][UP_DEPTH-1];
 
   // Writer demand
   always_comb begin
     for (int w = 0; w < WRITERS; w++) begin
       o_pre_valid[w] = held_r[w][PREALLOC-1];
-      needy[w]       = !o_pre_valid[w] || i_pop_req[w];
-      room[w]        = !o_pre_valid[w] || i_pop[w];
+      needy[w]       = !held_r[w][depth(w)-1] || i_pop_req[w];
+      room[w]        = !held_r[w][depth(w)-1] || i_pop[w];
     end
   end
 
@@ -270,14 +290,15 @@ module csw_store_free
   // slot 0 up, and each slot loads either its successor or the new cell.
   always_comb begin
     for (int w = 0; w < WRITERS; w++) begin
-      logic [PREALLOC-1:0] held_left;
-      logic [PREALLOC-1:0] insert;
+      logic [DEPTH_MAX-1:0] held_left;
+      logic [DEPTH_MAX-1:0] insert;
       held_left = i_pop[w] ? (held_r[w] >> 1) : held_r[w];
-      for (int k = 0; k < PREALLOC; k++) begin
-        insert[k] = push[w] && !held_left[k] && (k == 0 || held_left[(k > 0) ? k - 1 : 0]);
-        slot_load[w][k] = insert[k] || (i_pop[w] && k < PREALLOC - 1);
-        slot_nxt[w][k]  = (insert[k] || k == PREALLOC - 1) ? push_cell[w]
-                                                           : slot_r[w][(k < PREALLOC - 1) ? k + 1 : k];
+      for (int k = 0; k < DEPTH_MAX; k++) begin
+        insert[k] = (k < depth(w)) && push[w] && !held_left[k]
+                    && (k == 0 || held_left[(k > 0) ? k - 1 : 0]);
+        slot_load[w][k] = insert[k] || (i_pop[w] && k < depth(w) - 1);
+        slot_nxt[w][k]  = (insert[k] || k >= depth(w) - 1) ? push_cell[w]
+                                                           : slot_r[w][(k < DEPTH_MAX - 1) ? k + 1 : k];
       end
       held_nxt[w] = held_left | insert;
     end
@@ -319,17 +340,17 @@ module csw_store_free
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int w = 0; w < WRITERS; w++) begin
-        held_r[w] <= PRELOAD ? '1 : '0;
-        pref_r[w] <= PRELOAD ? BANK_W'(w * PREALLOC + PREALLOC) : BANK_W'(w);
-        for (int k = 0; k < PREALLOC; k++) begin
-          slot_r[w][k] <= PRELOAD ? CELL_W'(w * PREALLOC + k) : '0;
+        held_r[w] <= PRELOAD ? DEPTH_MAX'((1 << depth(w)) - 1) : '0;
+        pref_r[w] <= PRELOAD ? BANK_W'(first_held(w) + depth(w)) : BANK_W'(w);
+        for (int k = 0; k < DEPTH_MAX; k++) begin
+          slot_r[w][k] <= (PRELOAD && k < depth(w)) ? CELL_W'(first_held(w) + k) : '0;
         end
       end
     end else begin
       held_r <= held_nxt;
       pref_r <= pref_nxt;
       for (int w = 0; w < WRITERS; w++) begin
-        for (int k = 0; k < PREALLOC; k++) begin
+        for (int k = 0; k < DEPTH_MAX; k++) begin
           if (slot_load[w][k]) begin
             slot_r[w][k] <= slot_nxt[w][k];
           end
@@ -449,7 +470,7 @@ module csw_store_free
       end
     end
     for (int w = 0; w < WRITERS; w++) begin
-      for (int k = 0; k < PREALLOC; k++) begin
+      for (int k = 0; k < DEPTH_MAX; k++) begin
         if (held_r[w][k]) begin
           held_seen[slot_r[w][k][ID_W-1:0]] = bump(held_seen[slot_r[w][k][ID_W-1:0]]);
         end
@@ -521,6 +542,9 @@ module csw_store_free
       i_pop[w] |-> held_r[w][0]);
     a_pop_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pop[w] |-> i_pop_req[w]);
+    a_held_packed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((held_r[w] & (held_r[w] + 1'b1)) == '0)
+      && ((held_r[w] & ~DEPTH_MAX'((1 << depth(w)) - 1)) == '0));
   end
 `endif
 

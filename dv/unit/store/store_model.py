@@ -9,6 +9,7 @@ from dataclasses import dataclass, field
 # Constants
 # -----------------------------------------------------------------------------
 PREALLOC   = 3
+PREALLOC_UP = 9                            # lookahead of writer 0
 CELL_W     = 10
 CELL_BITS  = 256
 CNT_W      = 5

@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotb.types import Logic
 
-from store_model import (CELL_BITS, CELL_W, CNT_W, LINK_BITS, OP_W, PREALLOC,
+from store_model import (CELL_BITS, CELL_W, CNT_W, LINK_BITS, OP_W, PREALLOC, PREALLOC_UP,
                          CheckError, Discarder, Reader, StoreModel, Writer, pack, unpack,
                          wait_bound)
 
@@ -29,7 +29,13 @@ class StoreEnv:
         self.cells        = int(dut.CELLS.value)
         self.banks        = int(dut.BANKS.value)
         self.nw           = self.ports + 1
-        self.held         = self.nw * PREALLOC
+        # Writer 0 holds a deeper lookahead for broadcast copies where the
+        # store is large enough
+        self.lookahead    = self.cells >= 4 * (self.ports * PREALLOC + PREALLOC_UP)
+        self.held         = self.nw * PREALLOC + (PREALLOC_UP - PREALLOC if self.lookahead else 0)
+        self.up_prev      = None
+        self.up_popped    = False
+        self.up_valid_cycles = 0
         self.rng          = random.Random(cocotb.RANDOM_SEED)
         self.model        = StoreModel(self.cells, self.nw)
         self.writers      = [Writer(self, w) for w in range(self.nw)]
@@ -107,6 +113,7 @@ class StoreEnv:
         self.free_count = value(dut.o_free_count)
         model.check_prealloc(pre_valid, pre_cells)
         model.check_free_count(self.free_count)
+        self.check_lookahead(pre_valid[0], pre_cells[0])
 
         rd_valid = value(dut.o_rd_valid)
         rd_data  = unpack(value(dut.o_rd_data), CELL_BITS, self.ports)
@@ -141,6 +148,7 @@ class StoreEnv:
         wr_gnt   = value(dut.o_wr_gnt)
         rd_gnt   = value(dut.o_rd_gnt)
         ready    = value(dut.o_disc_ready)
+        self.up_popped = bool((wr_gnt & 1) and wr[0] is not None and wr[0][3])
         for i, writer in enumerate(self.writers):
             if (wr_gnt >> i) & 1:
                 if wr[i] is None:
@@ -156,6 +164,28 @@ class StoreEnv:
         for s, source in enumerate(self.discarders):
             if (ready >> s) & 1 and disc[s] is not None:
                 source.accepted()
+
+    # Writer 0's lookahead: entries 0 to 2 are its preallocated cells, and the
+    # entries move down by one on each pop, so entry k is popped k pops later
+    def check_lookahead(self, pre_valid, pre_cells):
+        dut = self.dut
+        valid = value(dut.o_pre_up_valid)
+        up = unpack(value(dut.o_pre_up_cell), CELL_W, PREALLOC_UP)
+        if not self.lookahead:
+            if valid:
+                self.model.fail("lookahead valid in a store without one")
+            return
+        if valid:
+            self.up_valid_cycles += 1
+            if not pre_valid or up[:PREALLOC] != pre_cells:
+                self.model.fail(f"lookahead {up} does not start with the preallocated {pre_cells}")
+            if len(set(up)) != PREALLOC_UP:
+                self.model.fail(f"lookahead {up} names a cell twice")
+            if self.up_prev is not None:
+                kept = self.up_prev[1:] if self.up_popped else self.up_prev
+                if up[:len(kept)] != kept:
+                    self.model.fail(f"lookahead {self.up_prev} became {up}")
+        self.up_prev = up if valid else None
 
     async def run(self, limit):
         start = self.cycle
@@ -259,6 +289,8 @@ async def test_writer_full_rate(dut):
     assert len(cycles) == 680
     gaps = [b - a for a, b in zip(cycles, cycles[1:]) if b - a != 1]
     assert not gaps, f"writer stalled {len(gaps)} times"
+    if env.lookahead:
+        assert env.up_valid_cycles > 0, "the lookahead of writer 0 was never valid"
     await env.drain()
     env.check_end()
 
