@@ -155,6 +155,7 @@ module csw_ingress
   logic [SLOTS-1:0]         sl_overflow_r;
   logic [SLOTS-1:0]         sl_charged_r;
   logic [SLOTS-1:0]         sl_barrier_r;
+  logic [SLOTS-1:0][NUM_PORTS-1:0] sl_up_r;
   logic                     barrier_r;
   logic                     barrier_nxt;
 
@@ -205,6 +206,23 @@ module csw_ingress
   ing_evt_t                 evt_r;
   svc_evt_t                 svc_evt_r;
 
+  // Broadcast copies, port 0
+  logic                     bc_wait;
+  logic                     bc_wait_nxt;
+  logic                     bc_none;
+  logic                     bc_cur;
+  logic [2:0]               bc_copies;
+  logic                     bc_first;
+  logic [CELL_W-1:0]        bc_cell0;
+  logic [CELL_W-1:0]        bc_cell1;
+  logic [NUM_PORTS-1:1]     bc_mask;
+  logic [NUM_PORTS-1:1]     d4_rest_r;
+  logic                     d4_repl_r;
+  logic [TLP_DCRED_W-1:0]   d4_repl_data;
+  logic                     more;
+  logic                     advance;
+  logic [PORT_W-1:0]        next_port;
+
   assign port_up = i_port_up[PORT_ID];
 
   function automatic logic [3:0] count_dwords(input logic [BEAT_DW-1:0] dwen);
@@ -234,14 +252,16 @@ module csw_ingress
   assign o_rx_ready = ready_r && port_up && i_rst_n;
   assign rx_fire    = i_rx_valid && o_rx_ready;
   assign cell_end   = (HALVES == 1) || i_rx_eop || phase_r;
-  assign p1_stall   = p1_valid_r && p1_sop_r && (barrier_r || (slot_count_r == SLOT_W'(SLOTS)));
+  assign p1_stall   = p1_valid_r && p1_sop_r
+                      && (barrier_r || (slot_count_r == SLOT_W'(SLOTS)) || bc_wait);
   assign p1_hold    = p1_stall || (STAGED && p1_valid_r && !lead_room);
 
   assign p1_valid_nxt = rx_fire || p1_hold;
   assign p1_sop_nxt   = rx_fire ? i_rx_sop : p1_sop_r;
   assign phase_nxt    = port_up && (rx_fire ? ((HALVES > 1) && !cell_end) : phase_r);
   assign stall_nxt    = p1_valid_nxt
-                        && ((p1_sop_nxt && (barrier_nxt || (slot_count_nxt == SLOT_W'(SLOTS))))
+                        && ((p1_sop_nxt && (barrier_nxt || (slot_count_nxt == SLOT_W'(SLOTS))
+                                            || bc_wait_nxt))
                             || (STAGED && !space_nxt));
 
   // A beat held in the beat register while the link goes down stays cut,
@@ -403,7 +423,7 @@ module csw_ingress
   assign implied_cells = CELL_CNT_W'((implied_dw + LEN_W'(CELL_DW - 1)) >> 3);
   assign tlp_live      = parse || cur_open_r;
   assign slot_now      = parse ? alloc_ptr_r : cur_slot_r;
-  assign keep_tlp      = parse ? (consume && !info.bad) : cur_keep_r;
+  assign keep_tlp      = parse ? (consume && !info.bad && !bc_none) : cur_keep_r;
   assign cell_idx      = parse ? '0 : cur_cells_r;
   assign cell_lim      = parse ? implied_cells : cur_cell_lim_r;
   assign keep_cell     = tlp_live && keep_tlp && (cell_idx < cell_lim);
@@ -431,7 +451,7 @@ module csw_ingress
   always_ff @(posedge i_clk) begin
     if (parse) begin
       cur_slot_r     <= alloc_ptr_r;
-      cur_keep_r     <= consume && !info.bad;
+      cur_keep_r     <= consume && !info.bad && !bc_none;
       cur_cell_lim_r <= implied_cells;
       cur_implied_r  <= implied_dw;
     end
@@ -451,7 +471,8 @@ module csw_ingress
   logic [RW_BITS-1:0] ur_hdr;
 
   csw_ingress_wbuf #(
-    .BEAT_DW (BEAT_DW)
+    .BEAT_DW (BEAT_DW),
+    .COPY_EN (PORT_ID == 0)
   ) u_wbuf (
     .i_clk              (i_clk),
     .i_rst_n            (i_rst_n),
@@ -470,6 +491,9 @@ module csw_ingress
     .i_resolve_last     (p1_eop_r),
     .i_resolve_tail     (resolve && p1_half_r),
     .i_resolve_dw_count (resolve_dw),
+    .i_resolve_copy     (bc_cur),
+    .i_copies           (bc_copies),
+    .o_copy_first       (bc_first),
     .i_rw_req           (d4_valid_r && d4_rw_r),
     .i_rw_cell          (d4_cell0_r),
     .i_rw_data          (ur_hdr),
@@ -480,6 +504,8 @@ module csw_ingress
     .o_app_first        (app_first),
     .i_pre_cell         (i_pre_cell),
     .i_pre_valid        (i_pre_valid),
+    .i_pre_up_cell      (i_pre_up_cell),
+    .i_pre_up_valid     (i_pre_up_valid),
     .o_wr_req           (o_wr_req),
     .o_wr_cell          (o_wr_cell),
     .o_wr_data          (o_wr_data),
@@ -523,7 +549,7 @@ module csw_ingress
           sl_routed_r[s]   <= 1'b0;
           sl_overflow_r[s] <= overflow;
           sl_charged_r[s]  <= consume;
-          sl_barrier_r[s]  <= cfg_info.request;
+          sl_barrier_r[s]  <= cfg_info.request || info.bcast;
           sl_cells_r[s]    <= '0;
           sl_pending_r[s]  <= WB_W'(resolve && keep_cell);
           sl_ended_r[s]    <= end_now || abandon;
@@ -550,7 +576,7 @@ module csw_ingress
   end
 
   assign slot_count_nxt = slot_count_r + SLOT_W'(parse) - SLOT_W'(take);
-  assign barrier_nxt    = (parse && cfg_info.request)
+  assign barrier_nxt    = (parse && (cfg_info.request || info.bcast))
                           || (barrier_r && !(d4_valid_r && d4_done && d4_barrier_r));
 
   // Slot contents need no reset, they are read only once the slot is complete
@@ -598,6 +624,7 @@ module csw_ingress
   logic                  is_local;
   logic                  is_ur_cpl;
   logic                  is_drop;
+  logic                  is_copy;
   ing_evt_t              evt_nxt;
   svc_evt_t              svc_nxt;
 
@@ -613,6 +640,7 @@ module csw_ingress
     is_local  = 1'b0;
     is_ur_cpl = 1'b0;
     is_drop   = 1'b0;
+    is_copy   = 1'b0;
     evt_nxt   = '0;
     svc_nxt   = '0;
     if (sl_abandon_r[free_ptr_r]) begin
@@ -645,11 +673,16 @@ module csw_ingress
           end
         end
         default: begin
-          is_drop            = 1'b1;
-          evt_nxt.sys_err_rx = head.sys_err;
-          svc_nxt.kind       = head.svc;
-          svc_nxt.intx       = head.intx;
-          svc_nxt.power      = head.power;
+          if (head.bcast && (bc_mask != '0)) begin
+            is_copy = 1'b1;
+          end else begin
+            is_drop            = 1'b1;
+            evt_nxt.sys_err_rx = head.sys_err;
+          end
+          svc_nxt.kind   = head.svc;
+          svc_nxt.intx   = head.intx;
+          svc_nxt.power  = head.power;
+          svc_nxt.copies = head.bcast ? bc_mask : '0;
         end
       endcase
     end
@@ -676,8 +709,6 @@ module csw_ingress
   assign o_evt        = evt_r;
   assign o_svc_evt    = svc_evt_r;
 
-  logic unused_repl;
-  assign unused_repl = ^{i_pre_up_cell, i_pre_up_valid, i_repl_ret_valid, i_repl_ret_cells};
 
   always_comb begin
     o_enq_desc           = '0;
@@ -687,9 +718,9 @@ module csw_ingress
     o_enq_desc.tx_data   = d4_tx_data_r ? TLP_DCRED_W'(d4_ret_data_r) : '0;
     o_enq_desc.ro        = d4_ro_r;
     o_enq_desc.stamp_src = SRC_W'(PORT_ID);
-    o_enq_desc.ret_src   = SRC_W'(PORT_ID);
+    o_enq_desc.ret_src   = d4_repl_r ? SRC_REPL : SRC_W'(PORT_ID);
     o_enq_desc.ret_cls   = d4_ret_cls_r;
-    o_enq_desc.ret_data  = TLP_DCRED_W'(d4_ret_data_r);
+    o_enq_desc.ret_data  = d4_repl_r ? d4_repl_data : TLP_DCRED_W'(d4_ret_data_r);
   end
 
   // UR completion header in stream byte order
@@ -711,7 +742,11 @@ module csw_ingress
   assign disc_fire = o_disc_valid && i_disc_ready;
   assign ret_fire  = o_ret_valid && i_ret_ready;
   assign d4_done   = (!d4_enq_r || enq_fire) && (!d4_cfg_r || cfg_fire) && !d4_disc_r
-                     && (!d4_ret_r || ret_fire);
+                     && (!d4_ret_r || ret_fire) && !more;
+
+  // Each further copy of a broadcast is loaded as the previous one leaves
+  assign more      = (d4_rest_r != '0);
+  assign advance   = (enq_fire || disc_fire) && more;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -729,7 +764,7 @@ module csw_ingress
       svc_evt_r <= take ? svc_nxt : '0;
       if (take) begin
         d4_valid_r   <= 1'b1;
-        d4_enq_r     <= is_fwd || is_ur_cpl;
+        d4_enq_r     <= is_fwd || is_ur_cpl || is_copy;
         d4_cfg_r     <= is_local;
         d4_rw_r      <= is_ur_cpl;
         d4_disc_r    <= (is_drop && (head_cells != '0)) || (is_ur_cpl && (head_cells > 1));
@@ -739,7 +774,7 @@ module csw_ingress
         if (d4_done) begin
           d4_valid_r <= 1'b0;
         end
-        if (enq_fire) begin
+        if (enq_fire && !more) begin
           d4_enq_r <= 1'b0;
         end
         if (cfg_fire) begin
@@ -748,7 +783,7 @@ module csw_ingress
         if (rw_gnt) begin
           d4_rw_r <= 1'b0;
         end
-        if (disc_fire) begin
+        if (disc_fire && !more) begin
           d4_disc_r <= 1'b0;
         end
         if (ret_fire) begin
@@ -760,13 +795,13 @@ module csw_ingress
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      d4_port_r     <= is_fwd ? head_route.port : PORT_W'(PORT_ID);
-      d4_cls_r      <= is_fwd ? head.cls : CLS_CPL;
-      d4_cell0_r    <= sl_cell0_r[free_ptr_r];
-      d4_cell1_r    <= sl_cell1_r[free_ptr_r];
-      d4_dwords_r   <= is_fwd ? head.dwords : TLP_DW_W'(UR_DWORDS);
-      d4_tx_data_r  <= is_fwd;
-      d4_ro_r       <= is_fwd ? ((head.cls == CLS_CPL) && head.attr[1]) : head.attr[1];
+      d4_port_r     <= is_fwd ? head_route.port : is_copy ? next_port : PORT_W'(PORT_ID);
+      d4_cls_r      <= (is_fwd || is_copy) ? head.cls : CLS_CPL;
+      d4_cell0_r    <= is_copy ? bc_cell0 : sl_cell0_r[free_ptr_r];
+      d4_cell1_r    <= is_copy ? bc_cell1 : sl_cell1_r[free_ptr_r];
+      d4_dwords_r   <= (is_fwd || is_copy) ? head.dwords : TLP_DW_W'(UR_DWORDS);
+      d4_tx_data_r  <= is_fwd || is_copy;
+      d4_ro_r       <= (is_fwd || is_copy) ? ((head.cls == CLS_CPL) && head.attr[1]) : head.attr[1];
       d4_ret_cls_r  <= head.cls;
       d4_ret_data_r <= head.credits;
       d4_req_id_r   <= head.req_id;
@@ -780,12 +815,216 @@ module csw_ingress
         d4_disc_cell0_r <= sl_cell1_r[free_ptr_r];
         d4_disc_cell1_r <= sl_cell2_r[free_ptr_r];
         d4_disc_cells_r <= head_cells - 1'b1;
+      end else if (head.bcast) begin
+        d4_disc_cell0_r <= bc_cell0;
+        d4_disc_cell1_r <= bc_cell1;
+        d4_disc_cells_r <= head_cells;
       end else begin
         d4_disc_cell0_r <= sl_cell0_r[free_ptr_r];
         d4_disc_cell1_r <= sl_cell1_r[free_ptr_r];
         d4_disc_cells_r <= head_cells;
       end
+    end else if (advance) begin
+      d4_port_r       <= next_port;
+      d4_cell0_r      <= bc_cell0;
+      d4_cell1_r      <= bc_cell1;
+      d4_disc_cell0_r <= bc_cell0;
+      d4_disc_cell1_r <= bc_cell1;
     end
+  end
+
+  // ===========================================================================
+  // Broadcast copies, port 0 only
+  // ===========================================================================
+  // A broadcast header waits in the beat register until the replication
+  // reserve has room for its extra copies. The check is registered, so every
+  // broadcast header waits at least one cycle, which keeps the window compare
+  // off the ready path. Only one broadcast is between parse and decision,
+  // because it holds the barrier, so one set of registers serves it.
+  if (PORT_ID == 0) begin : g_bcast
+    localparam int ROOM_W   = $clog2(REPL_CELLS + 1);
+    localparam int SUM_W    = ROOM_W + 2;
+    localparam int COPIES_N = NUM_PORTS - 1;
+
+    logic [NUM_PORTS-1:1]                 p1_copies;
+    logic [2:0]                           p1_count;
+    logic [9:0]                           p1_len;
+    logic                                 p1_long;
+    logic [7:0]                           p1_dw_round;
+    logic [CELL_CNT_W-1:0]                p1_cells;
+    logic [ROOM_W-1:0]                    p1_need;
+    logic                                 p1_fits;
+    logic                                 p1_is_bcast;
+    logic                                 ok_r;
+    logic                                 cur_r;
+    logic [2:0]                           copies_r;
+    logic [ROOM_W-1:0]                    room_r;
+    logic [ROOM_W-1:0]                    added_r;
+    logic [ROOM_W-1:0]                    room_take;
+    logic [ROOM_W-1:0]                    room_back;
+    logic [NUM_PORTS-1:0]                 ret_valid_r;
+    logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0] ret_cells_r;
+    logic [SUM_W-1:0]                     ret_sum;
+    logic [COPIES_N-1:0][CELL_W-1:0]      cell0_r;
+    logic [COPIES_N-1:0][CELL_W-1:0]      cell1_r;
+    logic [CELL_CNT_W-1:0]                cells_r;
+    logic                                 load;
+    logic                                 take_copies;
+
+    function automatic logic bcast_type(input logic [7:0] byte0);
+      return ((byte0[7:5] == FMT_4DW) || (byte0[7:5] == FMT_4DW_DATA))
+             && (byte0[4:0] == {TYPE_MSG_HI, MSG_RT_BCAST});
+    endfunction
+
+    function automatic logic [PORT_W-1:0] lowest(input logic [NUM_PORTS-1:1] mask);
+      logic [PORT_W-1:0] port;
+      port = '0;
+      for (int k = NUM_PORTS - 1; k >= 1; k--) begin
+        if (mask[k]) begin
+          port = PORT_W'(k);
+        end
+      end
+      return port;
+    endfunction
+
+    function automatic logic [NUM_PORTS-1:1] drop_lowest(input logic [NUM_PORTS-1:1] mask);
+      return mask & (mask - 1'b1);
+    endfunction
+
+    // Extra copies of the header in the beat register, in cells. A Length
+    // beyond 512 bytes is malformed and stores nothing.
+    assign p1_is_bcast = bcast_type(p1_data_r[7:0]);
+    assign p1_copies   = p1_up_r[NUM_PORTS-1:1];
+    assign p1_count    = 3'($countones(p1_copies));
+    assign p1_len      = {p1_data_r[17:16], p1_data_r[31:24]};
+    assign p1_long     = p1_data_r[6] && ((p1_len == '0) || (p1_len > 10'd128));
+    assign p1_dw_round = (p1_len[7:0] & {8{p1_data_r[6]}}) + 8'(p1_data_r[23]) + 8'd11;
+    assign p1_cells    = CELL_CNT_W'(p1_dw_round >> 3);
+
+    always_comb begin
+      case (p1_count)
+        3'd2:    p1_need = ROOM_W'(p1_cells);
+        3'd3:    p1_need = ROOM_W'({p1_cells, 1'b0});
+        3'd4:    p1_need = ROOM_W'(p1_cells) + ROOM_W'({p1_cells, 1'b0});
+        default: p1_need = '0;
+      endcase
+      if (p1_long) begin
+        p1_need = '0;
+      end
+    end
+
+    assign p1_fits     = (p1_need <= room_r);
+    assign bc_wait     = p1_is_bcast && !ok_r;
+    assign bc_wait_nxt = (rx_fire ? bcast_type(i_rx_data[7:0]) : p1_is_bcast)
+                         && !(p1_hold && p1_is_bcast && p1_fits);
+    assign bc_none     = info.bcast && (p1_count == '0);
+    assign bc_cur      = parse ? info.bcast : cur_r;
+    assign bc_copies   = copies_r;
+    assign bc_mask     = sl_up_r[free_ptr_r][NUM_PORTS-1:1];
+    assign bc_cell0    = cell0_r[0];
+    assign bc_cell1    = cell1_r[0];
+    assign d4_repl_data = TLP_DCRED_W'(cells_r);
+    assign next_port   = take ? lowest(bc_mask) : lowest(d4_rest_r);
+
+    // Reserve: taken at the parse, given back by copies leaving or dropped
+    assign room_take   = (parse && info.bcast && consume && !info.bad) ? p1_need : '0;
+    assign take_copies = take && head.bcast && (is_copy || (head_cells != '0));
+    assign room_back   = (take && head.bcast && is_drop) ? added_r : '0;
+    assign load        = take_copies || advance;
+
+    always_comb begin
+      ret_sum = '0;
+      for (int e = 0; e < NUM_PORTS; e++) begin
+        ret_sum = ret_sum + (ret_valid_r[e] ? SUM_W'(ret_cells_r[e]) : '0);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ok_r        <= 1'b0;
+        cur_r       <= 1'b0;
+        copies_r    <= '0;
+        added_r     <= '0;
+        room_r      <= ROOM_W'(REPL_CELLS);
+        ret_valid_r <= '0;
+        d4_rest_r   <= '0;
+        d4_repl_r   <= 1'b0;
+      end else begin
+        ok_r        <= p1_hold && p1_is_bcast && p1_fits;
+        ret_valid_r <= i_repl_ret_valid;
+        room_r      <= ROOM_W'(SUM_W'(room_r) - SUM_W'(room_take) + SUM_W'(room_back) + ret_sum);
+        if (parse) begin
+          cur_r <= info.bcast;
+        end
+        if (parse && info.bcast) begin
+          copies_r <= p1_count;
+          added_r  <= room_take;
+        end
+        if (take) begin
+          d4_rest_r <= take_copies ? drop_lowest(bc_mask) : '0;
+          d4_repl_r <= 1'b0;
+        end else if (advance) begin
+          d4_rest_r <= drop_lowest(d4_rest_r);
+          d4_repl_r <= 1'b1;
+        end
+      end
+    end
+
+    // Each copy's first two cells, named by the lookahead at the first write
+    always_ff @(posedge i_clk) begin
+      ret_cells_r <= i_repl_ret_cells;
+      if (take) begin
+        cells_r <= head_cells;
+      end
+      if (bc_first) begin
+        for (int c = 0; c < COPIES_N; c++) begin
+          cell0_r[c] <= i_pre_up_cell[c];
+          case (copies_r)
+            3'd2:    cell1_r[c] <= i_pre_up_cell[c+2];
+            3'd3:    cell1_r[c] <= i_pre_up_cell[c+3];
+            3'd4:    cell1_r[c] <= i_pre_up_cell[c+4];
+            default: cell1_r[c] <= i_pre_up_cell[c+1];
+          endcase
+        end
+      end else if (load) begin
+        for (int c = 0; c < COPIES_N - 1; c++) begin
+          cell0_r[c] <= cell0_r[c+1];
+          cell1_r[c] <= cell1_r[c+1];
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_reserve_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(room_r) <= REPL_CELLS);
+    a_reserve_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      parse |-> room_take <= room_r);
+    a_reserve_back : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(room_r) - 32'(room_take) + 32'(room_back) + 32'(ret_sum) <= REPL_CELLS);
+    a_one_broadcast : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      parse && info.bcast |-> !barrier_r && !(d4_valid_r && more));
+    a_copy_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && is_copy |-> head_cells == CELL_CNT_W'((head.dwords + TLP_DW_W'(CELL_DW - 1)) >> 3));
+    a_copies_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_enq_valid && more |-> ((d4_rest_r & ((NUM_PORTS - 1)'(1) << (d4_port_r - 1'b1)))
+                               == '0) && (d4_port_r != '0));
+`endif
+  end else begin : g_no_bcast
+    logic unused_bcast;
+    assign unused_bcast = ^{i_pre_up_cell, i_pre_up_valid, i_repl_ret_valid, i_repl_ret_cells,
+                            bc_first, head.bcast};
+    assign bc_wait      = 1'b0;
+    assign bc_wait_nxt  = 1'b0;
+    assign bc_none      = 1'b0;
+    assign bc_cur       = 1'b0;
+    assign bc_copies    = '0;
+    assign bc_mask      = '0;
+    assign bc_cell0     = '0;
+    assign bc_cell1     = '0;
+    assign d4_rest_r    = '0;
+    assign d4_repl_r    = 1'b0;
+    assign d4_repl_data = '0;
+    assign next_port    = '0;
   end
 
   // Configuration requests leave port 0 only
@@ -816,7 +1055,7 @@ module csw_ingress
   end
 
   logic unused_fields;
-  assign unused_fields = head.known ^ cfg_r.request ^ head.bcast;
+  assign unused_fields = head.known ^ cfg_r.request;
 
   // ===========================================================================
   // Pipeline occupancy
@@ -825,7 +1064,6 @@ module csw_ingress
   // the decision. The output stage then names the one port it still enqueues
   // to. A TLP received whole counts its own port as up, because it belongs to
   // the old link.
-  logic [SLOTS-1:0][NUM_PORTS-1:0] sl_up_r;
   logic [NUM_PORTS-1:0]            slots_up;
   logic [NUM_PORTS-1:0]            out_up;
   logic [NUM_PORTS-1:0]            hold_up;
@@ -851,7 +1089,7 @@ module csw_ingress
     end
   end
 
-  assign out_up     = (d4_valid_r && d4_enq_r) ? (NUM_PORTS'(1) << d4_port_r) : '0;
+  assign out_up     = (d4_valid_r && d4_enq_r) ? ((NUM_PORTS'(1) << d4_port_r) | {d4_rest_r, 1'b0}) : '0;
   // A header waiting in the beat register has sampled its link state already
   assign hold_up    = (p1_valid_r && p1_sop_r) ? (p1_up_r & ~OWN_PORT) : '0;
   assign o_route_up = slots_up | out_up | hold_up;
@@ -913,7 +1151,7 @@ module csw_ingress
   a_no_alloc_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     parse |-> slot_count_r < SLOT_W'(SLOTS));
   a_fwd_has_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && (is_fwd || is_local || is_ur_cpl) |-> head_cells != '0);
+    take && (is_fwd || is_local || is_ur_cpl || is_copy) |-> head_cells != '0);
   a_fwd_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && is_fwd |-> head.credits <= LEN_DCRED_W'(32));
   a_evt_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -199,7 +199,7 @@ module csw_ingress_decode
         MSG_RT_RC:    kind = (svc_code && (msg_code != MSG_PM_PME)) ? RK_UR : RK_TO_RC;
         MSG_RT_ADDR:  kind = svc_code ? RK_UR : RK_MSG_ADR;
         MSG_RT_ID:    kind = svc_code ? RK_UR : RK_ID;
-        MSG_RT_BCAST: kind = ((PORT_ID != 0) && vdm_type1) ? RK_SILENT : RK_UR;
+        MSG_RT_BCAST: kind = ((PORT_ID == 0) || vdm_type1) ? RK_SILENT : RK_UR;
         MSG_RT_LOCAL: kind = (vdm_type1 || local_ok) ? RK_SILENT : RK_UR;
         MSG_RT_GATH:  kind = gather_ok ? RK_SILENT : RK_UR;
         default:      kind = RK_UR;

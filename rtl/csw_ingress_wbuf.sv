@@ -6,7 +6,8 @@ module csw_ingress_wbuf
   import csw_pkg::*;
   import csw_ingress_pkg::*;
 #(
-  parameter int BEAT_DW = UP_DW
+  parameter int BEAT_DW = UP_DW,
+  parameter bit COPY_EN = 1'b0                     // broadcast copies, port 0
 ) (
   input  logic                            i_clk,
   input  logic                            i_rst_n,
@@ -31,6 +32,11 @@ module csw_ingress_wbuf
   input  logic                            i_resolve_last,
   input  logic                            i_resolve_tail,
   input  logic [3:0]                      i_resolve_dw_count,
+  input  logic                            i_resolve_copy,
+
+  // Broadcast copies of each cell, 1 to 4
+  input  logic [2:0]                      i_copies,
+  output logic                            o_copy_first,
 
   // Head rewrite
   input  logic                            i_rw_req,
@@ -47,6 +53,8 @@ module csw_ingress_wbuf
   // Store write port
   input  logic [PREALLOC-1:0][CELL_W-1:0] i_pre_cell,
   input  logic                            i_pre_valid,
+  input  logic [PREALLOC_UP-1:0][CELL_W-1:0] i_pre_up_cell,
+  input  logic                            i_pre_up_valid,
   output logic                            o_wr_req,
   output logic [CELL_W-1:0]               o_wr_cell,
   output logic [CELL_BITS-1:0]            o_wr_data,
@@ -93,6 +101,12 @@ module csw_ingress_wbuf
   logic                  head_ready;
   logic                  skip_pop;
   logic                  append_req;
+  logic                  head_copy;
+  logic                  last_copy;
+  logic                  cell_ready;
+  logic [CELL_W-1:0]     next0;
+  logic [CELL_W-1:0]     next1;
+  logic                  app_write;
   logic                  sel_rewrite;
   logic                  sel_append;
   logic                  pop;
@@ -155,13 +169,79 @@ module csw_ingress_wbuf
   end
 
   // ===========================================================================
+  // Broadcast copies
+  // ===========================================================================
+  // A broadcast cell is written once per copy, popping one preallocated cell
+  // each time, so copy c of K takes the pops c, c+K, c+2K and each cell links
+  // to the lookahead entries K and 2K ahead.
+  if (COPY_EN) begin : g_copy
+    logic [LEAD_DEPTH-1:0] copy_entry_r;
+    logic [2:0]            copy_r;
+    logic                  unused_up;
+
+    // Entry 0 is the preallocated cell itself, 5 and 7 are never a link
+    assign unused_up  = ^{i_pre_up_cell[0], i_pre_up_cell[5], i_pre_up_cell[7]};
+
+    assign head_copy  = copy_entry_r[lead_head];
+    assign last_copy  = (copy_r == i_copies - 3'd1);
+    assign cell_ready = head_copy ? i_pre_up_valid : i_pre_valid;
+    assign o_copy_first = app_write && head_copy && first_r[lead_head] && (copy_r == '0);
+
+    always_comb begin
+      case (i_copies)
+        3'd2:    begin next0 = i_pre_up_cell[2]; next1 = i_pre_up_cell[4]; end
+        3'd3:    begin next0 = i_pre_up_cell[3]; next1 = i_pre_up_cell[6]; end
+        3'd4:    begin next0 = i_pre_up_cell[4]; next1 = i_pre_up_cell[8]; end
+        default: begin next0 = i_pre_up_cell[1]; next1 = i_pre_up_cell[2]; end
+      endcase
+      if (!head_copy) begin
+        next0 = i_pre_cell[1];
+        next1 = i_pre_cell[2];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        copy_entry_r <= '0;
+        copy_r       <= '0;
+      end else begin
+        if (lead_push) begin
+          copy_entry_r <= {copy_entry_r[LEAD_DEPTH-2:0], 1'b0};
+        end
+        if (i_resolve) begin
+          copy_entry_r[target] <= i_resolve_copy;
+        end
+        if (app_write && head_copy) begin
+          copy_r <= last_copy ? '0 : copy_r + 3'd1;
+        end
+      end
+    end
+
+`ifndef SYNTHESIS
+    a_copies_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_ready && !skip_r[lead_head] && head_copy |-> (i_copies != '0) && (i_copies <= 3'(NUM_PORTS - 1)));
+    a_copy_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      copy_r < i_copies || copy_r == '0);
+`endif
+  end else begin : g_no_copy
+    logic unused_copy;
+    assign unused_copy  = ^{i_resolve_copy, i_copies, i_pre_up_cell, i_pre_up_valid};
+    assign head_copy    = 1'b0;
+    assign last_copy    = 1'b1;
+    assign cell_ready   = i_pre_valid;
+    assign next0        = i_pre_cell[1];
+    assign next1        = i_pre_cell[2];
+    assign o_copy_first = 1'b0;
+  end
+
+  // ===========================================================================
   // Write port owner
   // ===========================================================================
   // A request stays with its owner until granted, so the store sees it stable.
   assign head_valid  = (lead_count_r != '0);
   assign head_ready  = head_valid && resolved_r[lead_head];
   assign skip_pop    = head_ready && skip_r[lead_head];
-  assign append_req  = head_ready && !skip_r[lead_head] && i_pre_valid;
+  assign append_req  = head_ready && !skip_r[lead_head] && cell_ready;
 
   assign sel_rewrite = (owner_r == OWN_REWRITE) || ((owner_r == OWN_NONE) && i_rw_req);
   assign sel_append  = (owner_r == OWN_APPEND)
@@ -178,15 +258,17 @@ module csw_ingress_wbuf
     if (sel_rewrite) begin
       o_wr_link = i_rw_link;
     end else begin
-      o_wr_link.next0    = i_pre_cell[1];
-      o_wr_link.next1    = i_pre_cell[2];
+      o_wr_link.next0    = next0;
+      o_wr_link.next1    = next1;
       o_wr_link.last     = last_r[lead_head];
       o_wr_link.dw_count = dw_count_r[lead_head];
     end
   end
 
   assign o_rw_gnt    = sel_rewrite && i_wr_gnt;
-  assign o_app_gnt   = sel_append && i_wr_gnt;
+  // An entry leaves with its last copy
+  assign app_write   = sel_append && i_wr_gnt;
+  assign o_app_gnt   = app_write && (!head_copy || last_copy);
   assign o_app_slot  = slot_r[lead_head];
   assign o_app_first = first_r[lead_head];
   assign pop         = skip_pop || o_app_gnt;

@@ -18,6 +18,9 @@ from unit_run import BRIDGE_CFG, CFG_REQ, DESC, LINK, pack, unpack
 PORTS      = 5
 P, NP, CPL = 0, 1, 2
 CELL_DW    = 8
+PREALLOC_UP = 9
+SRC_REPL   = 6
+REPL_CELLS = 51
 SVC_EVT    = [("kind", 3), ("intx", 2), ("power", 10), ("copies", 4)]
 SVC_NONE, SVC_ASSERT, SVC_DEASSERT, SVC_PME_ACK, SVC_TURN_OFF, SVC_SLOT_POWER = range(6)
 EVT_BITS   = ["sys_err_rx", "poisoned_cpl", "poisoned", "cpl_drop", "ur_posted", "ur_np", "overflow", "malformed"]   # lsb first
@@ -53,7 +56,12 @@ class IngressEnv:
         self.cl = [[200, 2000] for _ in range(3)]
         self.cr = [[0, 0] for _ in range(3)]
         self.next_cell = 0
-        self.pre = [self.alloc() for _ in range(3)]
+        self.pre = [self.alloc() for _ in range(PREALLOC_UP)]
+        self.up_rate = 1.0
+        self.up_short = 0
+        self.repl_out = []
+        self.repl_hold = False
+        self.repl_peak = 0
         self.cells = {}
         self.enq = []
         self.disc = []
@@ -95,8 +103,6 @@ class IngressEnv:
         dut.i_enq_ready.value = 0
         dut.i_cfg_ready.value = 0
         dut.i_ret_ready.value = 0
-        dut.i_pre_up_valid.value = 0
-        dut.i_pre_up_cell.value = 0
         dut.i_repl_ret_valid.value = 0
         dut.i_repl_ret_cells.value = 0
         self.drive_cfg()
@@ -122,7 +128,17 @@ class IngressEnv:
         self.dut.i_cl_data.value = data
 
     def drive_pre(self):
+        """Preallocated cells, and on port 0 the lookahead of nine."""
         self.dut.i_pre_cell.value = self.pre[0] | (self.pre[1] << 10) | (self.pre[2] << 20)
+        if self.port == 0:
+            self.dut.i_pre_up_cell.value = sum(cell << (10 * k) for k, cell in enumerate(self.pre))
+            # The store refills the lookahead late after some pops, never
+            # taking it away without one
+            self.dut.i_pre_up_valid.value = int(self.up_short == 0)
+            self.up_short = max(0, self.up_short - 1)
+        else:
+            self.dut.i_pre_up_cell.value = 0
+            self.dut.i_pre_up_valid.value = 0
 
     # -------------------------------------------------------------------------
     # Stream
@@ -173,10 +189,13 @@ class IngressEnv:
                 cell = int(dut.o_wr_cell.value)
                 link = unpack(LINK, int(dut.o_wr_link.value))
                 if int(dut.o_wr_pop.value):
-                    if cell != self.pre[0] or link["next0"] != self.pre[1] \
-                            or link["next1"] != self.pre[2]:
+                    named = [(self.pre[k], self.pre[2 * k]) for k in range(1, PORTS)]
+                    if cell != self.pre[0] or (link["next0"], link["next1"]) not in named \
+                            or (link["next0"], link["next1"]) != named[0] and self.port != 0:
                         self.errors.append("append write does not use the preallocated cells")
                     self.pre = self.pre[1:] + [self.alloc()]
+                    if self.rng.random() >= self.up_rate:
+                        self.up_short = self.rng.randint(1, 5)
                     self.writes.append(cell)
                 self.cells[cell] = (int(dut.o_wr_data.value), link)
             else:
@@ -187,6 +206,20 @@ class IngressEnv:
             if int(dut.o_enq_valid.value) and enq_ready:
                 self.enq.append(dict(port=int(dut.o_enq_port.value), cls=int(dut.o_enq_cls.value),
                                      desc=unpack(DESC, int(dut.o_enq_desc.value))))
+                if self.enq[-1]["desc"]["ret_src"] == SRC_REPL:
+                    self.repl_out.append((self.enq[-1]["port"], self.enq[-1]["desc"]["ret_data"]))
+                    self.repl_peak = max(self.repl_peak, sum(c for _, c in self.repl_out))
+
+            # Copies leave their egress ports and return their reserve cells
+            valid = cells = 0
+            if self.port == 0 and not self.repl_hold:
+                for port, count in list(self.repl_out):
+                    if not valid >> port & 1 and self.rng.random() < 0.3:
+                        valid |= 1 << port
+                        cells |= count << (6 * port)
+                        self.repl_out.remove((port, count))
+            dut.i_repl_ret_valid.value = valid
+            dut.i_repl_ret_cells.value = cells
             disc_ready = int(self.rng.random() < self.ready_rate)
             dut.i_disc_ready.value = disc_ready
             if int(dut.o_disc_valid.value) and disc_ready:
@@ -979,5 +1012,199 @@ async def test_local_messages(dut):
     enq, evt, disc, svc = await message_outcome(env, local)
     if enq or evt or len(svc) != 1:
         failures.append(f"local message after the overflow: {enq} {evt} {svc}")
+    assert not failures, "\n".join(failures)
+    env.check()
+
+
+# -----------------------------------------------------------------------------
+# Broadcast copies, port 0
+# -----------------------------------------------------------------------------
+def copy_cells(data: bytes) -> int:
+    return -(-len(data) // 32)
+
+
+def vendor_broadcast(length_dw: int, tag: int) -> bytes:
+    payload = bytes((i * 13 + tag) & 0xff for i in range(4 * length_dw))
+    return msgd(RT_BCAST, 0x7E, 0x0000, payload, target=0x1234_0000_0000_0000 | tag)
+
+
+async def settle(env, cycles: int = 60):
+    await env.idle(cycles)
+    while env.repl_out and not env.repl_hold:
+        await RisingEdge(env.dut.i_clk)
+
+
+def check_copies(env, enq, data, mask, failures, what):
+    """Copies of data in port order, each a whole chain of its own cells."""
+    ports = [k for k in range(1, PORTS) if mask >> k & 1]
+    credits = (len(data) // 4 - 4 + 3) // 4
+    if [e["port"] for e in enq] != ports:
+        failures.append(f"{what}: copies went to {[e['port'] for e in enq]}, expected {ports}")
+        return
+    seen = set()
+    for index, item in enumerate(enq):
+        desc = item["desc"]
+        want_src, want_data = (0, credits) if index == 0 else (SRC_REPL, copy_cells(data))
+        if item["cls"] != P or desc["dwords"] != len(data) // 4 or desc["tx_data"] != credits \
+                or desc["stamp_src"] != 0 or desc["ret_cls"] != P \
+                or (desc["ret_src"], desc["ret_data"]) != (want_src, want_data):
+            failures.append(f"{what}: copy {index} descriptor {item}")
+        if env.chain(desc["cell0"], desc["dwords"]) != data:
+            failures.append(f"{what}: copy {index} bytes differ")
+        cells = [desc["cell0"]]
+        while len(cells) < copy_cells(data):
+            cells.append(env.cells[cells[-1]][1]["next0"])
+        if len(cells) > 1 and desc["cell1"] != cells[1]:
+            failures.append(f"{what}: copy {index} names {desc['cell1']} as its second cell")
+        if any(env.cells[cells[i]][1]["next1"] != cells[i + 2] for i in range(len(cells) - 2)):
+            failures.append(f"{what}: copy {index} links two cells ahead wrongly")
+        if seen & set(cells):
+            failures.append(f"{what}: copy {index} shares cells with another copy")
+        seen |= set(cells)
+
+
+@cocotb.test()
+async def test_broadcast_copies(dut):
+    """Broadcasts to every link mask, header only and with data up to 512 bytes."""
+    env = IngressEnv(dut)
+    await env.start()
+    if env.port != 0:
+        return
+    env.gnt_rate = 0.7
+    env.up_rate = 0.8
+    failures = []
+    tag = 0
+    for mask in range(0, 1 << PORTS, 2):
+        for length in (0, 1, 8, 128):
+            tag += 1
+            data = msg(RT_BCAST, PME_TURN_OFF, 0x0000) if length == 0 else vendor_broadcast(length, tag)
+            await settle(env)
+            dut.i_port_up.value = mask | 1
+            marks = (len(env.enq), len(env.evt), len(env.disc), len(env.svc), len(env.ret))
+            env.send(data)
+            await settle(env)
+            enq, evt, disc, svc, ret = (env.enq[marks[0]:], env.evt[marks[1]:], env.disc[marks[2]:],
+                                        env.svc[marks[3]:], env.ret[marks[4]:])
+            what = f"mask {mask:05b} length {length}"
+            if evt or disc:
+                failures.append(f"{what}: events {evt} discards {disc}")
+            if mask:
+                check_copies(env, enq, data, mask, failures, what)
+                if ret:
+                    failures.append(f"{what}: credits returned {ret}")
+            elif enq or ret != [(P, (length + 3) // 4)]:
+                failures.append(f"{what}: not discarded quietly ({enq}, {ret})")
+            want_svc = [dict(kind=SVC_TURN_OFF, intx=0, power=0, copies=mask >> 1)] if length == 0 else []
+            if svc != want_svc:
+                failures.append(f"{what}: service events {svc}, expected {want_svc}")
+    dut.i_port_up.value = (1 << PORTS) - 1
+    assert env.repl_peak <= REPL_CELLS, f"{env.repl_peak} reserve cells out"
+    assert not failures, "\n".join(failures[:10])
+    env.check()
+
+
+@cocotb.test()
+async def test_broadcast_then_requests(dut):
+    """Copies are enqueued before the TLPs that follow the broadcast at once."""
+    env = IngressEnv(dut)
+    await env.start()
+    if env.port != 0:
+        return
+    env.ready_rate = 0.5
+    data = vendor_broadcast(16, 3)
+    write = wire(mwr(mem_addr(4) + 0x40, 4, tag=4))
+    read = wire(mrd(mem_addr(2) + 0x80, 4, tag=5))
+    for item in (data, write, read, data):
+        env.send(item)
+    await settle(env)
+    env.check()
+    order = [(e["port"], e["cls"]) for e in env.enq]
+    want = [(k, P) for k in range(1, PORTS)] + [(4, P), (2, NP)] + [(k, P) for k in range(1, PORTS)]
+    assert order == want, order
+    failures = []
+    check_copies(env, env.enq[:4], data, 0b11110, failures, "first broadcast")
+    check_copies(env, env.enq[6:], data, 0b11110, failures, "second broadcast")
+    assert env.chain(env.enq[4]["desc"]["cell0"], len(write) // 4) == write
+    assert not failures, "\n".join(failures)
+    assert not env.evt and not env.disc
+
+
+@cocotb.test()
+async def test_broadcast_reserve(dut):
+    """A broadcast whose copies do not fit the reserve waits, and later TLPs behind it."""
+    env = IngressEnv(dut)
+    await env.start()
+    if env.port != 0:
+        return
+    env.repl_hold = True
+    big = vendor_broadcast(128, 1)
+    small = vendor_broadcast(1, 2)
+    write = wire(mwr(mem_addr(3) + 0x40, 4, tag=3))
+    env.send(big)
+    await env.idle(80)
+    assert len(env.enq) == 4 and sum(c for _, c in env.repl_out) == REPL_CELLS, env.enq
+    env.send(small)
+    env.send(write)
+    for _ in range(300):
+        await RisingEdge(dut.i_clk)
+    assert len(env.enq) == 4, "a broadcast went ahead with the reserve full"
+    assert env.stalls > 0
+    env.repl_hold = False
+    await settle(env)
+    env.check()
+    assert [e["port"] for e in env.enq] == [1, 2, 3, 4, 1, 2, 3, 4, 3], env.enq
+    failures = []
+    check_copies(env, env.enq[4:8], small, 0b11110, failures, "broadcast after the wait")
+    assert not failures, "\n".join(failures)
+    assert env.chain(env.enq[8]["desc"]["cell0"], len(write) // 4) == write
+
+
+@cocotb.test()
+async def test_broadcast_malformed(dut):
+    """A malformed broadcast discards every copy's chain and returns credits and reserve."""
+    env = IngressEnv(dut)
+    await env.start()
+    if env.port != 0:
+        return
+    env.gnt_rate = 0.6
+    failures = []
+    for mask, length, cut in ((0b11110, 128, 3), (0b10100, 40, 20), (0b01000, 9, 1), (0b11010, 1, 0)):
+        await settle(env)
+        dut.i_port_up.value = mask | 1
+        marks = (len(env.enq), len(env.evt), len(env.disc), len(env.svc), len(env.ret), len(env.writes))
+        data = msgd(RT_BCAST, PME_TURN_OFF, 0, bytes(i & 0xff for i in range(4 * length)))
+        if cut == 0:
+            data += b"\0" * 8
+        env.send(data, cut=cut)
+        await settle(env)
+        enq, evt, disc, svc, ret, written = (env.enq[marks[0]:], env.evt[marks[1]:], env.disc[marks[2]:],
+                                             env.svc[marks[3]:], env.ret[marks[4]:], env.writes[marks[5]:])
+        copies = bin(mask).count("1")
+        what = f"mask {mask:05b} length {length} cut {cut}"
+        if enq or svc or evt != ["malformed"] or ret != [(P, (length + 3) // 4)]:
+            failures.append(f"{what}: {enq} {svc} {evt} {ret}")
+        per_copy = len(written) // copies
+        if len(disc) != copies or len(written) != per_copy * copies:
+            failures.append(f"{what}: {len(disc)} discards of {len(written)} written cells")
+            continue
+        freed = set()
+        for cell0, cell1, count in disc:
+            chain = [cell0]
+            while len(chain) < count:
+                chain.append(env.cells[chain[-1]][1]["next0"])
+            if count != per_copy or (count > 1 and cell1 != chain[1]):
+                failures.append(f"{what}: discard {(cell0, cell1, count)} of chain {chain}")
+            freed |= set(chain)
+        if freed != set(written):
+            failures.append(f"{what}: discarded {sorted(freed)}, written {sorted(written)}")
+    dut.i_port_up.value = (1 << PORTS) - 1
+    await settle(env)
+    # The whole reserve is back: a 512-byte broadcast to four ports goes through
+    env.repl_hold = True
+    env.send(vendor_broadcast(128, 9))
+    await env.idle(120)
+    assert len(env.enq) == 4, "reserve not returned by the discarded copies"
+    env.repl_hold = False
+    await settle(env)
     assert not failures, "\n".join(failures)
     env.check()
