@@ -221,6 +221,7 @@ module csw_ingress
   logic [TLP_DCRED_W-1:0]   d4_repl_data;
   logic                     more;
   logic                     advance;
+  logic [PORT_W-1:0]        first_port;
   logic [PORT_W-1:0]        next_port;
 
   assign port_up = i_port_up[PORT_ID];
@@ -679,9 +680,9 @@ module csw_ingress
             is_drop            = 1'b1;
             evt_nxt.sys_err_rx = head.sys_err;
           end
-          svc_nxt.kind   = head.svc;
-          svc_nxt.intx   = head.intx;
-          svc_nxt.power  = head.power;
+          svc_nxt.kind   = svc_kind_e'((PORT_ID == 0) ? head.tag[2:0] : {1'b0, head.tag[1:0]});
+          svc_nxt.intx   = head.tag[4:3];
+          svc_nxt.power  = head.req_id[9:0];
           svc_nxt.copies = head.bcast ? bc_mask : '0;
         end
       endcase
@@ -795,7 +796,7 @@ module csw_ingress
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      d4_port_r     <= is_fwd ? head_route.port : is_copy ? next_port : PORT_W'(PORT_ID);
+      d4_port_r     <= is_fwd ? head_route.port : is_copy ? first_port : PORT_W'(PORT_ID);
       d4_cls_r      <= (is_fwd || is_copy) ? head.cls : CLS_CPL;
       d4_cell0_r    <= is_copy ? bc_cell0 : sl_cell0_r[free_ptr_r];
       d4_cell1_r    <= is_copy ? bc_cell1 : sl_cell1_r[free_ptr_r];
@@ -837,10 +838,11 @@ module csw_ingress
   // Broadcast copies, port 0 only
   // ===========================================================================
   // A broadcast header waits in the beat register until the replication
-  // reserve has room for its extra copies. The check is registered, so every
-  // broadcast header waits at least one cycle, which keeps the window compare
-  // off the ready path. Only one broadcast is between parse and decision,
-  // because it holds the barrier, so one set of registers serves it.
+  // reserve has room for its extra copies. Its cell count is registered in
+  // the first cycle and compared in the second, so every broadcast header
+  // waits at least two cycles and the adders stay off the ready path. Only
+  // one broadcast is between parse and decision, because it holds the
+  // barrier, so one set of registers serves it.
   if (PORT_ID == 0) begin : g_bcast
     localparam int ROOM_W   = $clog2(REPL_CELLS + 1);
     localparam int SUM_W    = ROOM_W + 2;
@@ -856,12 +858,16 @@ module csw_ingress
     logic                                 p1_fits;
     logic                                 p1_is_bcast;
     logic                                 ok_r;
+    logic                                 need_valid_r;
+    logic [ROOM_W-1:0]                    need_r;
+    logic                                 ok_nxt;
+    logic [SUM_W-1:0]                     room_base;
+    logic                                 take_room;
+    logic [ROOM_W-1:0]                    back_r;
     logic                                 cur_r;
     logic [2:0]                           copies_r;
     logic [ROOM_W-1:0]                    room_r;
     logic [ROOM_W-1:0]                    added_r;
-    logic [ROOM_W-1:0]                    room_take;
-    logic [ROOM_W-1:0]                    room_back;
     logic [NUM_PORTS-1:0]                 ret_valid_r;
     logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0] ret_cells_r;
     logic [SUM_W-1:0]                     ret_sum;
@@ -913,10 +919,10 @@ module csw_ingress
       end
     end
 
-    assign p1_fits     = (p1_need <= room_r);
+    assign p1_fits     = need_valid_r && (need_r <= room_r);
+    assign ok_nxt      = p1_hold && p1_is_bcast && p1_fits;
     assign bc_wait     = p1_is_bcast && !ok_r;
-    assign bc_wait_nxt = (rx_fire ? bcast_type(i_rx_data[7:0]) : p1_is_bcast)
-                         && !(p1_hold && p1_is_bcast && p1_fits);
+    assign bc_wait_nxt = (rx_fire ? bcast_type(i_rx_data[7:0]) : p1_is_bcast) && !ok_nxt;
     assign bc_none     = info.bcast && (p1_count == '0);
     assign bc_cur      = parse ? info.bcast : cur_r;
     assign bc_copies   = copies_r;
@@ -924,12 +930,13 @@ module csw_ingress
     assign bc_cell0    = cell0_r[0];
     assign bc_cell1    = cell1_r[0];
     assign d4_repl_data = TLP_DCRED_W'(cells_r);
-    assign next_port   = take ? lowest(bc_mask) : lowest(d4_rest_r);
+    assign first_port  = lowest(bc_mask);
+    assign next_port   = lowest(d4_rest_r);
 
-    // Reserve: taken at the parse, given back by copies leaving or dropped
-    assign room_take   = (parse && info.bcast && consume && !info.bad) ? p1_need : '0;
+    // Reserve: taken at the parse, given back by copies leaving or dropped.
+    // Returns are added a cycle late, which only delays a waiting header.
+    assign take_room   = parse && info.bcast && consume && !info.bad;
     assign take_copies = take && head.bcast && (is_copy || (head_cells != '0));
-    assign room_back   = (take && head.bcast && is_drop) ? added_r : '0;
     assign load        = take_copies || advance;
 
     always_comb begin
@@ -937,11 +944,14 @@ module csw_ingress
       for (int e = 0; e < NUM_PORTS; e++) begin
         ret_sum = ret_sum + (ret_valid_r[e] ? SUM_W'(ret_cells_r[e]) : '0);
       end
+      room_base = SUM_W'(room_r) + SUM_W'(back_r) + ret_sum;
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         ok_r        <= 1'b0;
+        need_valid_r <= 1'b0;
+        back_r      <= '0;
         cur_r       <= 1'b0;
         copies_r    <= '0;
         added_r     <= '0;
@@ -950,15 +960,17 @@ module csw_ingress
         d4_rest_r   <= '0;
         d4_repl_r   <= 1'b0;
       end else begin
-        ok_r        <= p1_hold && p1_is_bcast && p1_fits;
-        ret_valid_r <= i_repl_ret_valid;
-        room_r      <= ROOM_W'(SUM_W'(room_r) - SUM_W'(room_take) + SUM_W'(room_back) + ret_sum);
+        ok_r         <= ok_nxt;
+        need_valid_r <= p1_hold && p1_is_bcast;
+        ret_valid_r  <= i_repl_ret_valid;
+        back_r       <= (take && head.bcast && is_drop) ? added_r : '0;
+        room_r       <= ROOM_W'(take_room ? room_base - SUM_W'(need_r) : room_base);
         if (parse) begin
           cur_r <= info.bcast;
         end
         if (parse && info.bcast) begin
           copies_r <= p1_count;
-          added_r  <= room_take;
+          added_r  <= take_room ? need_r : '0;
         end
         if (take) begin
           d4_rest_r <= take_copies ? drop_lowest(bc_mask) : '0;
@@ -973,6 +985,7 @@ module csw_ingress
     // Each copy's first two cells, named by the lookahead at the first write
     always_ff @(posedge i_clk) begin
       ret_cells_r <= i_repl_ret_cells;
+      need_r      <= p1_need;
       if (take) begin
         cells_r <= head_cells;
       end
@@ -998,9 +1011,9 @@ module csw_ingress
     a_reserve_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(room_r) <= REPL_CELLS);
     a_reserve_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      parse |-> room_take <= room_r);
+      take_room |-> need_valid_r && (need_r == p1_need) && (need_r <= room_r));
     a_reserve_back : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(room_r) - 32'(room_take) + 32'(room_back) + 32'(ret_sum) <= REPL_CELLS);
+      32'(room_base) <= REPL_CELLS);
     a_one_broadcast : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       parse && info.bcast |-> !barrier_r && !(d4_valid_r && more));
     a_copy_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1024,6 +1037,7 @@ module csw_ingress
     assign d4_rest_r    = '0;
     assign d4_repl_r    = 1'b0;
     assign d4_repl_data = '0;
+    assign first_port   = '0;
     assign next_port    = '0;
   end
 

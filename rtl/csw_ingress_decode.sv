@@ -499,15 +499,18 @@ module csw_ingress_decode
     o_info.sys_err = sys_err;
     o_info.req_id  = {hdr_byte(i_hdr, 4), hdr_byte(i_hdr, 5)};
     o_info.tag     = hdr_byte(i_hdr, 6);
+    // A message is posted and never answered, so its Requester ID and Tag
+    // fields carry the port services event to the decision instead
+    if (is_msg) begin
+      o_info.tag    = {3'd0, (PORT_ID != 0) ? msg_code[1:0] : 2'd0, svc};
+      o_info.req_id = (PORT_ID == 0) ? {6'd0, i_power} : 16'd0;
+    end
     o_info.tag9    = hdr_byte(i_hdr, 1)[7];
     o_info.tag8    = hdr_byte(i_hdr, 1)[3];
     o_info.tc      = tc;
     o_info.attr    = {hdr_byte(i_hdr, 1)[2], hdr_byte(i_hdr, 2)[5:4]};
     o_info.cpl_bus = (PORT_ID == 0) ? i_bridge_cfg[0].pri_bus : i_bridge_cfg[0].sec_bus;
     o_info.bcast   = (PORT_ID == 0) && is_msg && (msg_route == MSG_RT_BCAST);
-    o_info.svc     = svc;
-    o_info.intx    = (PORT_ID != 0) ? msg_code[1:0] : 2'd0;
-    o_info.power   = (PORT_ID == 0) ? i_power : 10'd0;
   end
 
   // ===========================================================================

@@ -89,9 +89,6 @@ package csw_ingress_pkg;
     logic [2:0]             attr;                  // {ido, ro, ns}
     logic [BUS_W-1:0]       cpl_bus;               // bus of the ingress bridge's completer ID
     logic                   bcast;                 // broadcast from the root complex, port 0
-    svc_kind_e              svc;                   // local message event at the decision
-    logic [1:0]             intx;
-    logic [9:0]             power;                 // {scale, value} of Set_Slot_Power_Limit
   } tlp_info_t;
 
   // Configuration request fields, port 0 only
