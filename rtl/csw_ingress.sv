@@ -681,8 +681,8 @@ module csw_ingress
             evt_nxt.sys_err_rx = head.sys_err;
           end
           svc_nxt.kind   = svc_kind_e'((PORT_ID == 0) ? head.tag[2:0] : {1'b0, head.tag[1:0]});
-          svc_nxt.intx   = head.tag[4:3];
-          svc_nxt.power  = head.req_id[9:0];
+          svc_nxt.intx   = (PORT_ID == 0) ? 2'd0 : head.tag[4:3];
+          svc_nxt.power  = (PORT_ID == 0) ? head.req_id[9:0] : 10'd0;
           svc_nxt.copies = head.bcast ? bc_mask : '0;
         end
       endcase

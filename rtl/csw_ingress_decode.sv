@@ -502,8 +502,12 @@ module csw_ingress_decode
     // A message is posted and never answered, so its Requester ID and Tag
     // fields carry the port services event to the decision instead
     if (is_msg) begin
-      o_info.tag    = {3'd0, (PORT_ID != 0) ? msg_code[1:0] : 2'd0, svc};
-      o_info.req_id = (PORT_ID == 0) ? {6'd0, i_power} : 16'd0;
+      o_info.tag[2:0] = svc;
+      if (PORT_ID == 0) begin
+        o_info.req_id[9:0] = i_power;
+      end else begin
+        o_info.tag[4:3] = msg_code[1:0];
+      end
     end
     o_info.tag9    = hdr_byte(i_hdr, 1)[7];
     o_info.tag8    = hdr_byte(i_hdr, 1)[3];
