@@ -710,7 +710,6 @@ module csw_ingress
   assign o_evt        = evt_r;
   assign o_svc_evt    = svc_evt_r;
 
-
   always_comb begin
     o_enq_desc           = '0;
     o_enq_desc.cell0     = d4_cell0_r;
@@ -897,8 +896,8 @@ module csw_ingress
       return mask & (mask - 1'b1);
     endfunction
 
-    // Extra copies of the header in the beat register, in cells. A Length
-    // beyond 512 bytes is malformed and stores nothing.
+    // Reserve cells for the header in the beat register. A Length beyond
+    // 512 bytes is malformed and stores nothing, so it needs none.
     assign p1_is_bcast = bcast_type(p1_data_r[7:0]);
     assign p1_copies   = p1_up_r[NUM_PORTS-1:1];
     assign p1_count    = 3'($countones(p1_copies));
