@@ -88,6 +88,7 @@ package csw_ingress_pkg;
     logic [2:0]             tc;
     logic [2:0]             attr;                  // {ido, ro, ns}
     logic [BUS_W-1:0]       cpl_bus;               // bus of the ingress bridge's completer ID
+    logic                   bcast;                 // broadcast from the root complex, port 0
   } tlp_info_t;
 
   // Configuration request fields, port 0 only
