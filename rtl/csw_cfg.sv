@@ -45,17 +45,10 @@ module csw_cfg
   input  logic [9:0]                             i_captured_power
 );
 
-  assign o_slot_wr     = '0;
-  assign o_int_disable = '0;
-
-  logic unused_svc;
-  assign unused_svc = ^{i_slot_ctl, i_int_pending, i_captured_power};
-
   // ===========================================================================
   // Request decode
   // ===========================================================================
   localparam int            BRIDGE_W  = $clog2(NUM_PORTS);
-  localparam logic [7:0]    INT_PIN   = INTX_EN ? 8'h01 : 8'h00;
 
   typedef enum logic [1:0] {
     S_IDLE = 2'd0,
@@ -99,7 +92,7 @@ module csw_cfg
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     localparam logic [11:0] OFFSET = slot_offset(cfg_slot_e'(s));
 
-    if (!slot_used(cfg_slot_e'(s))) begin : g_unused
+    if (!slot_used(cfg_slot_e'(s)) || (slot_hotplug(cfg_slot_e'(s)) && !HOTPLUG_EN)) begin : g_unused
       assign slot_hit[s] = 1'b0;
     end else if (OFFSET[11:8] == 4'h0) begin : g_header
       assign slot_hit[s] = in_header && row_hit[OFFSET[7:5]] && col_hit[OFFSET[4:2]];
@@ -134,6 +127,12 @@ module csw_cfg
   logic [NUM_PORTS-1:0]        sec_bus_reset;
   bridge_err_cfg_t [NUM_PORTS-1:0] err_cfg;
   cfg_slot_e                   rd_slot_r;
+  logic [NUM_PORTS-1:0][31:0]  slot_ctl;
+  logic [NUM_PORTS-1:0]        int_pending;
+  logic [NUM_PORTS-1:0]        int_disable;
+
+  assign slot_ctl    = {i_slot_ctl, 32'h0};
+  assign int_pending = {i_int_pending, 1'b0};
 
   for (genvar b = 0; b < NUM_PORTS; b++) begin : g_bridge
     assign wr_en[b] = accept && i_req.write && !ur && (target == BRIDGE_W'(b));
@@ -141,30 +140,63 @@ module csw_cfg
     csw_cfg_bridge #(
       .PORT_INDEX (b),
       .HOTPLUG_EN (HOTPLUG_EN),
+      .INTX_EN    (INTX_EN),
       .VENDOR_ID  (VENDOR_ID),
-      .DEVICE_ID  ((b == 0) ? UP_DEVICE_ID : DN_DEVICE_ID),
-      .INT_PIN    (INT_PIN)
+      .DEVICE_ID  ((b == 0) ? UP_DEVICE_ID : DN_DEVICE_ID)
     ) u_bridge (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_sticky_rst_n  (i_sticky_rst_n),
-      .i_wr_en         (wr_en[b]),
-      .i_wr_sel        (slot_sel),
-      .i_wr_be         (i_req.first_be),
-      .i_wr_data       (i_req.wdata),
-      .i_rd_slot       (rd_slot_r),
-      .o_rd_data       (rd_data[b]),
-      .i_link_up       (i_link_up[b]),
-      .i_err_set       (i_err_set[b]),
-      .i_err_cnt       (i_err_cnt[b]),
-      .o_cfg           (o_bridge_cfg[b]),
-      .o_err_cfg       (err_cfg[b]),
-      .o_sec_bus_reset (sec_bus_reset[b])
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_sticky_rst_n   (i_sticky_rst_n),
+      .i_wr_en          (wr_en[b]),
+      .i_wr_sel         (slot_sel),
+      .i_wr_be          (i_req.first_be),
+      .i_wr_data        (i_req.wdata),
+      .i_rd_slot        (rd_slot_r),
+      .o_rd_data        (rd_data[b]),
+      .i_link_up        (i_link_up[b]),
+      .i_err_set        (i_err_set[b]),
+      .i_err_cnt        (i_err_cnt[b]),
+      .o_cfg            (o_bridge_cfg[b]),
+      .o_err_cfg        (err_cfg[b]),
+      .o_sec_bus_reset  (sec_bus_reset[b]),
+      .i_slot_ctl       (slot_ctl[b]),
+      .i_int_pending    (int_pending[b]),
+      .i_captured_power (i_captured_power),
+      .o_int_disable    (int_disable[b])
     );
   end
 
   assign o_hot_reset    = {sec_bus_reset[NUM_PORTS-1:1], 1'b0};
   assign o_up_sec_reset = sec_bus_reset[0];
+  assign o_int_disable  = int_disable[NUM_PORTS-1:1];
+
+  // ===========================================================================
+  // Slot register writes
+  // ===========================================================================
+  // The slot registers live in the port services, which see each accepted
+  // write to 64h or 68h of a downstream bridge.
+  if (HOTPLUG_EN) begin : g_slot_wr
+    logic [NUM_PORTS-1:1] ctl_wr;
+    logic [NUM_PORTS-1:1] cap_wr;
+    logic                 slot_write;
+
+    assign ctl_wr     = wr_en[NUM_PORTS-1:1] & {(NUM_PORTS - 1){slot_hit[SLOT_SLOT_CTL]}};
+    assign cap_wr     = wr_en[NUM_PORTS-1:1] & {(NUM_PORTS - 1){slot_hit[SLOT_SLOT_CAP]}};
+    assign slot_write = (ctl_wr != '0) || (cap_wr != '0);
+
+    always_comb begin
+      o_slot_wr        = '0;
+      o_slot_wr.ctl_wr = ctl_wr;
+      o_slot_wr.cap_wr = cap_wr;
+      o_slot_wr.be     = slot_write ? i_req.first_be : 4'h0;
+      o_slot_wr.data   = slot_write ? i_req.wdata : 32'h0;
+    end
+  end else begin : g_no_slot_wr
+    assign o_slot_wr = '0;
+  end
+
+  logic unused_svc;
+  assign unused_svc = ^{int_disable[0], i_slot_ctl, i_int_pending};
 
   // ===========================================================================
   // Upstream bus number
@@ -291,6 +323,10 @@ module csw_cfg
     o_cpl_valid |-> !o_req_ready);
   a_cpl_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_cpl_valid |-> !$isunknown(o_cpl));
+  a_slot_wr_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({o_slot_wr.ctl_wr, o_slot_wr.cap_wr}));
+  a_slot_wr_accepted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ({o_slot_wr.ctl_wr, o_slot_wr.cap_wr} != '0) |-> accept && i_req.write);
   a_req_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_req_valid |-> !$isunknown({i_req.type1, i_req.dev, i_req.func, i_req.reg_num,
                                  i_req.write, i_req.first_be}));

@@ -8,9 +8,9 @@ module csw_cfg_bridge
 #(
   parameter int          PORT_INDEX = 0,
   parameter bit          HOTPLUG_EN = 1'b1,
+  parameter bit          INTX_EN    = 1'b1,
   parameter logic [15:0] VENDOR_ID  = 16'h0000,
-  parameter logic [15:0] DEVICE_ID  = 16'h0000,
-  parameter logic [7:0]  INT_PIN    = 8'h00
+  parameter logic [15:0] DEVICE_ID  = 16'h0000
 ) (
   input  logic                  i_clk,
   input  logic                  i_rst_n,
@@ -31,7 +31,13 @@ module csw_cfg_bridge
 
   output bridge_cfg_t           o_cfg,
   output bridge_err_cfg_t       o_err_cfg,
-  output logic                  o_sec_bus_reset
+  output logic                  o_sec_bus_reset,
+
+  // Port services
+  input  logic [31:0]           i_slot_ctl,
+  input  logic                  i_int_pending,
+  input  logic [9:0]            i_captured_power,
+  output logic                  o_int_disable
 );
 
   // ===========================================================================
@@ -39,6 +45,15 @@ module csw_cfg_bridge
   // ===========================================================================
   localparam bit          UPSTREAM   = (PORT_INDEX == 0);
   localparam bit          HAS_SLOT   = !UPSTREAM && HOTPLUG_EN;
+  localparam bit          HAS_INT    = HAS_SLOT && INTX_EN;
+  localparam logic [7:0]  INT_PIN    = HAS_INT ? 8'h01 : 8'h00;
+  localparam logic [31:0] INT_CMD    = HAS_INT ? 32'h0000_0400 : 32'h0;
+  localparam logic [31:0] INT_LINE   = HAS_INT ? 32'h0000_00FF : 32'h0;
+
+  // Button, power controller, MRL sensor, both indicators, hot-plug capable
+  localparam logic [6:0]  SLOT_FEATURES = 7'b101_1111;
+  localparam logic [31:0] SLOT_CAP      = {13'(PORT_INDEX), 2'b00, SLOT_POWER_SCALE,
+                                           SLOT_POWER_VALUE, SLOT_FEATURES};
   localparam logic [3:0]  MAX_SPEED  = UPSTREAM ? 4'b0101 : 4'b0100;
   localparam logic [5:0]  MAX_WIDTH  = 6'd4;
   localparam logic [3:0]  PORT_TYPE  = UPSTREAM ? 4'b0101 : 4'b0110;
@@ -50,7 +65,7 @@ module csw_cfg_bridge
   // Writable bits
   function automatic logic [31:0] rw_mask(input cfg_slot_e slot);
     case (slot)
-      SLOT_CMD:       return 32'h0000_0547;     // I/O, memory, master, parity, SERR#, INTx disable
+      SLOT_CMD:       return 32'h0000_0147 | INT_CMD;
       SLOT_HDR:       return 32'h0000_00FF;     // Cache Line Size
       SLOT_BUS:       return 32'h00FF_FFFF;
       SLOT_IO:        return 32'h0000_F0F0;
@@ -59,7 +74,7 @@ module csw_cfg_bridge
       SLOT_PREF_BASE: return 32'hFFFF_FFFF;
       SLOT_PREF_LIM:  return 32'hFFFF_FFFF;
       SLOT_IO_UPPER:  return 32'hFFFF_FFFF;
-      SLOT_INTR:      return 32'h0043_00FF;     // Interrupt Line, parity, SERR#, bus reset
+      SLOT_INTR:      return 32'h0043_0000 | INT_LINE;
       SLOT_DEV_CTL:   return 32'h0000_79FF;
       SLOT_LINK_CTL:  return UPSTREAM ? 32'h0000_00C0 : 32'h0000_00D0;
       SLOT_LINK_CTL2: return 32'h0000_003F;
@@ -101,7 +116,7 @@ module csw_cfg_bridge
       SLOT_EXP_CAP:   return {7'h00, HAS_SLOT, PORT_TYPE, 4'h2, 8'h00, 8'h10};
       SLOT_DEV_CAP:   return 32'h0000_8022;     // 512 bytes, extended tags, role-based reporting
       SLOT_LINK_CAP:  return {8'(PORT_INDEX), 3'b000, !UPSTREAM, 8'h00, 2'b00, MAX_WIDTH, MAX_SPEED};
-      SLOT_SLOT_CAP:  return HAS_SLOT ? {13'(PORT_INDEX), 19'h0} : 32'h0;
+      SLOT_SLOT_CAP:  return HAS_SLOT ? SLOT_CAP : 32'h0;
       SLOT_LINK_CAP2: return {24'h0, SPEEDS, 1'b0};
       SLOT_VSEC_HDR:  return 32'h0001_000B;
       SLOT_VSEC_ID:   return 32'h0180_0001;
@@ -204,12 +219,15 @@ module csw_cfg_bridge
     for (int i = 0; i < NUM_SLOTS; i++) begin
       value[i] = stored[i] | ro_value(cfg_slot_e'(i));
     end
-    value[SLOT_PMCSR][1:0] = {2{d3hot_r}};
-    value[SLOT_LINK_CTL]   = value[SLOT_LINK_CTL] | link_status;
-    value[SLOT_CNT_MALF]   = 32'(i_err_cnt.malformed);
-    value[SLOT_CNT_UR]     = 32'(i_err_cnt.unsupported);
-    value[SLOT_CNT_DROP]   = UPSTREAM ? 32'h0 : 32'(i_err_cnt.flush_drop);
-    value[SLOT_CNT_FLUSH]  = UPSTREAM ? 32'h0 : 32'(i_err_cnt.flush_ur);
+    value[SLOT_PMCSR][1:0]     = {2{d3hot_r}};
+    value[SLOT_CMD][19]        = HAS_INT && i_int_pending;
+    value[SLOT_DEV_CAP][27:18] = UPSTREAM ? i_captured_power : 10'h0;
+    value[SLOT_SLOT_CTL]       = HAS_SLOT ? i_slot_ctl : 32'h0;
+    value[SLOT_LINK_CTL]       = value[SLOT_LINK_CTL] | link_status;
+    value[SLOT_CNT_MALF]       = 32'(i_err_cnt.malformed);
+    value[SLOT_CNT_UR]         = 32'(i_err_cnt.unsupported);
+    value[SLOT_CNT_DROP]       = UPSTREAM ? 32'h0 : 32'(i_err_cnt.flush_drop);
+    value[SLOT_CNT_FLUSH]      = UPSTREAM ? 32'h0 : 32'(i_err_cnt.flush_ur);
   end
 
   assign o_rd_data = value[i_rd_slot];
@@ -253,6 +271,11 @@ module csw_cfg_bridge
   end
 
   assign o_sec_bus_reset = stored[SLOT_INTR][22];
+  assign o_int_disable   = HAS_INT && stored[SLOT_CMD][10];
+
+  // Each bridge uses its own part of the port services inputs
+  logic unused_svc;
+  assign unused_svc = ^{i_slot_ctl, i_int_pending, i_captured_power};
 
   // ===========================================================================
   // Assertions
@@ -271,6 +294,10 @@ module csw_cfg_bridge
   if (UPSTREAM) begin : g_up_checks
     a_no_link_disable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_err_cfg.link_disable);
+  end
+  if (!HAS_INT) begin : g_no_int_checks
+    a_no_int_fields : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_int_disable && (value[SLOT_INTR][15:0] == 16'h0) && !value[SLOT_CMD][19]);
   end
 `endif
 

@@ -32,6 +32,7 @@ package csw_cfg_pkg;
     SLOT_PREF       = 5'd14,
     SLOT_IO         = 5'd15,
     SLOT_SLOT_CAP   = 5'd16,
+    SLOT_SLOT_CTL   = 5'd17,
     SLOT_DEV_CAP    = 5'd19,
     SLOT_PMCSR      = 5'd20,
     SLOT_VSEC_HDR   = 5'd21,
@@ -84,6 +85,7 @@ package csw_cfg_pkg;
       SLOT_LINK_CAP:  return 12'h05C;
       SLOT_LINK_CTL:  return 12'h060;
       SLOT_SLOT_CAP:  return 12'h064;
+      SLOT_SLOT_CTL:  return 12'h068;
       SLOT_LINK_CAP2: return 12'h07C;
       SLOT_LINK_CTL2: return 12'h080;
       SLOT_VSEC_HDR:  return 12'h100;
@@ -98,6 +100,11 @@ package csw_cfg_pkg;
 
   function automatic bit slot_used(input cfg_slot_e slot);
     return (slot == SLOT_ID) || (slot_offset(slot) != 12'h000);
+  endfunction
+
+  // Slot registers held by the port services, absent without hot-plug
+  function automatic bit slot_hotplug(input cfg_slot_e slot);
+    return (slot == SLOT_SLOT_CAP) || (slot == SLOT_SLOT_CTL);
   endfunction
 
 endpackage

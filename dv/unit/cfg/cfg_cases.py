@@ -2,6 +2,8 @@
 # cfg_cases.py : csw_cfg register and request tests
 # =============================================================================
 
+import random
+
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
@@ -20,6 +22,8 @@ BRIDGE_ERR_CFG = [("bdf", 16), ("serr_en", 1), ("parity_resp", 1), ("bc_serr_en"
 BRIDGE_ERR_SET = [("status", 16), ("sec_status", 16), ("dev_status", 4)]
 ERR_CNT = [("malformed", 16), ("unsupported", 16), ("flush_drop", 16), ("flush_ur", 16)]
 
+SLOT_WR = [("ctl_wr", 4), ("cap_wr", 4), ("be", 4), ("data", 32)]
+
 ERR_CFG_BITS = sum(width for _, width in BRIDGE_ERR_CFG)
 ERR_SET_BITS = sum(width for _, width in BRIDGE_ERR_SET)
 ERR_CNT_BITS = sum(width for _, width in ERR_CNT)
@@ -32,8 +36,18 @@ def max_speed(bridge: int) -> int:
     return 0b0101 if bridge == 0 else 0b0100
 
 
+def slot_capabilities(bridge: int) -> int:
+    """Section 11.2: every slot feature but surprise, 25 W, slot number k."""
+    return (bridge << 19) | (0b00 << 15) | (0x19 << 7) | 0b101_1111
+
+
+def has_interrupt(bridge: int, hotplug: int, intx: int) -> bool:
+    return bool(bridge != 0 and hotplug and intx)
+
+
 def reset_map(bridge: int, hotplug: int, intx: int) -> dict:
-    """Non-zero dwords after reset, by byte offset, with every link down."""
+    """Non-zero dwords after reset, by byte offset, with every link down and
+    the port services inputs at zero."""
     up = bridge == 0
     slot = hotplug and not up
     return {
@@ -44,14 +58,14 @@ def reset_map(bridge: int, hotplug: int, intx: int) -> dict:
         0x01C: 0x0000_0101,
         0x024: 0x0001_0001,
         0x034: 0x40,
-        0x03C: intx << 8,
+        0x03C: int(has_interrupt(bridge, hotplug, intx)) << 8,
         0x040: 0x0003_5001,
         0x044: 1 << 3,
         0x050: (int(slot) << 24) | ((5 if up else 6) << 20) | (2 << 16) | 0x10,
         0x054: 0x0000_8022,
         0x058: 0x0000_2810,
         0x05C: (bridge << 24) | (int(not up) << 20) | (4 << 4) | max_speed(bridge),
-        0x064: (bridge << 19) if slot else 0,
+        0x064: slot_capabilities(bridge) if slot else 0,
         0x07C: (0b0011111 if up else 0b0001111) << 1,
         0x080: max_speed(bridge),
         0x100: 0x0001_000B,
@@ -59,11 +73,13 @@ def reset_map(bridge: int, hotplug: int, intx: int) -> dict:
     }
 
 
-def rw_mask(bridge: int) -> dict:
+def rw_mask(bridge: int, hotplug: int, intx: int) -> dict:
+    own_int = has_interrupt(bridge, hotplug, intx)
     return {
-        0x004: 0x0000_0547, 0x00C: 0x0000_00FF, 0x018: 0x00FF_FFFF, 0x01C: 0x0000_F0F0,
-        0x020: 0xFFF0_FFF0, 0x024: 0xFFF0_FFF0, 0x028: 0xFFFF_FFFF, 0x02C: 0xFFFF_FFFF,
-        0x030: 0xFFFF_FFFF, 0x03C: 0x0043_00FF, 0x058: 0x0000_79FF,
+        0x004: 0x0000_0147 | (0x400 if own_int else 0), 0x00C: 0x0000_00FF, 0x018: 0x00FF_FFFF,
+        0x01C: 0x0000_F0F0, 0x020: 0xFFF0_FFF0, 0x024: 0xFFF0_FFF0, 0x028: 0xFFFF_FFFF,
+        0x02C: 0xFFFF_FFFF, 0x030: 0xFFFF_FFFF, 0x03C: 0x0043_0000 | (0xFF if own_int else 0),
+        0x058: 0x0000_79FF,
         0x060: 0x0000_00C0 if bridge == 0 else 0x0000_00D0, 0x080: 0x0000_003F,
     }
 
@@ -87,6 +103,9 @@ class CfgEnv:
         self.dut.i_req.value = 0
         self.dut.i_cpl_ready.value = 0
         self.dut.i_link_up.value = 0
+        self.dut.i_slot_ctl.value = 0
+        self.dut.i_int_pending.value = 0
+        self.dut.i_captured_power.value = 0
         for _ in range(4):
             await RisingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
@@ -206,7 +225,7 @@ async def test_identity_and_reset_values(dut):
     assert await env.read(0x03) == 0x0001_0000
     assert await env.read(0x07) == 0x0000_0101
     assert await env.read(0x09) == 0x0001_0001
-    assert await env.read(0x0F) == int(dut.INTX_EN.value) << 8
+    assert await env.read(0x0F) == 0, "the upstream bridge has no interrupt pin"
     assert await env.read(0x00, type1=1, dev=3) == 0x0002_0000
     assert await env.read(0x10) == 0x0003_5001
     assert await env.read(0x3FF) == 0
@@ -248,7 +267,8 @@ async def test_windows_and_enables(dut):
             == (1, 1, 1, 1, 1)
 
     await env.access(True, 0x01, 0xFFFF_FFFF, type1=1, dev=1, check_visible=command_visible)
-    assert await env.read(0x01, type1=1, dev=1) == 0x0010_0547
+    own_int = has_interrupt(2, int(dut.HOTPLUG_EN.value), int(dut.INTX_EN.value))
+    assert await env.read(0x01, type1=1, dev=1) == 0x0010_0147 | (0x400 if own_int else 0)
 
     await env.access(True, 0x08, 0xBEEF_C0DE, type1=1, dev=1)
     assert await env.read(0x08, type1=1, dev=1) == 0xBEE0_C0D0
@@ -282,7 +302,8 @@ async def test_secondary_bus_reset(dut):
     env = CfgEnv(dut)
     await env.start()
     await env.access(True, 0x0F, 0x0043_00AA, type1=1, dev=3)
-    assert await env.read(0x0F, type1=1, dev=3) == 0x0043_00AA | (int(dut.INTX_EN.value) << 8)
+    own_int = has_interrupt(4, int(dut.HOTPLUG_EN.value), int(dut.INTX_EN.value))
+    assert await env.read(0x0F, type1=1, dev=3) == 0x0043_0000 | (0x01AA if own_int else 0)
     await ReadOnly()
     assert int(dut.o_hot_reset.value) == 1 << 4
     await RisingEdge(dut.i_clk)
@@ -333,7 +354,7 @@ async def test_register_attributes(dut):
     hotplug, intx = int(dut.HOTPLUG_EN.value), int(dut.INTX_EN.value)
     for bridge in range(NUM_PORTS):
         expected = reset_map(bridge, hotplug, intx)
-        writable = rw_mask(bridge)
+        writable = rw_mask(bridge, hotplug, intx)
         for offset in CHECKED_OFFSETS:
             fixed = expected.get(offset, 0) & ~writable.get(offset, 0)
             if offset == 0x044:
@@ -559,3 +580,165 @@ async def test_extended_space(dut):
     for offset in (0x048, 0x04C, 0x068, 0x06C, 0x070, 0x074, 0x078, 0x084, 0x088, 0x08C, 0x0FC):
         await env.write_at(4, offset, 0xFFFF_FFFF)
         assert await env.read_at(4, offset) == 0
+
+
+# -----------------------------------------------------------------------------
+# Port services fields
+# -----------------------------------------------------------------------------
+def expected_slot_write(request: dict, hotplug: int) -> dict:
+    """Slot write the request must produce in its accept cycle."""
+    expected = dict(ctl_wr=0, cap_wr=0, be=0, data=0)
+    if not (hotplug and request["write"] and request["type1"] and request["dev"] < NUM_PORTS - 1
+            and request["func"] == 0 and request["reg_num"] in (0x19, 0x1A)):
+        return expected
+    name = "cap_wr" if request["reg_num"] == 0x19 else "ctl_wr"
+    expected[name] = 1 << request["dev"]
+    expected["be"] = request["first_be"]
+    expected["data"] = request["wdata"]
+    return expected
+
+
+async def watch_slot_writes(dut, seen: list):
+    """Checks o_slot_wr in every cycle against the request accepted in it."""
+    hotplug = int(dut.HOTPLUG_EN.value)
+    while True:
+        await ReadOnly()
+        accepted = int(dut.i_req_valid.value) and int(dut.o_req_ready.value)
+        pulse = unpack(SLOT_WR, int(dut.o_slot_wr.value))
+        expected = dict(ctl_wr=0, cap_wr=0, be=0, data=0)
+        if accepted:
+            expected = expected_slot_write(unpack(CFG_REQ, int(dut.i_req.value)), hotplug)
+        assert pulse == expected, f"slot write {pulse}, expected {expected}"
+        if pulse["ctl_wr"] or pulse["cap_wr"]:
+            seen.append(pulse)
+        await RisingEdge(dut.i_clk)
+
+
+@cocotb.test()
+async def test_slot_registers(dut):
+    """64h reads the constant Slot Capabilities and 68h reads i_slot_ctl of
+    its port, on downstream bridges with hot-plug; both read 0 elsewhere."""
+    env = CfgEnv(dut)
+    await env.start()
+    hotplug = int(dut.HOTPLUG_EN.value)
+    rng = random.Random(21)
+    for _ in range(3):
+        values = [rng.randrange(1 << 32) for _ in range(NUM_PORTS - 1)]
+        dut.i_slot_ctl.value = sum(value << (32 * index) for index, value in enumerate(values))
+        for bridge in range(NUM_PORTS):
+            slot = hotplug and bridge != 0
+            assert await env.read_at(bridge, 0x064) == (slot_capabilities(bridge) if slot else 0)
+            control = await env.read_at(bridge, 0x068)
+            assert control == (values[bridge - 1] if slot else 0), \
+                f"bridge {bridge} 68h: {control:#010x}"
+            status = await env.read_at(bridge, 0x050)
+            assert (status >> 24) & 1 == int(slot), "Slot Implemented"
+
+    # Writes reach no register of the bridge itself
+    dut.i_slot_ctl.value = 0
+    for bridge in range(NUM_PORTS):
+        await env.write_at(bridge, 0x064, 0xFFFF_FFFF)
+        await env.write_at(bridge, 0x068, 0xFFFF_FFFF)
+        assert await env.read_at(bridge, 0x068) == 0
+        assert await env.read_at(bridge, 0x064) == (slot_capabilities(bridge) if hotplug and bridge else 0)
+
+
+@cocotb.test()
+async def test_slot_write_pulses(dut):
+    """Random accesses around the slot registers: each accepted write to 64h
+    or 68h of a downstream bridge gives one pulse with its byte enables and
+    data in the accept cycle, and nothing else does."""
+    env = CfgEnv(dut)
+    await env.start()
+    hotplug = int(dut.HOTPLUG_EN.value)
+    seen = []
+    cocotb.start_soon(watch_slot_writes(dut, seen))
+    rng = random.Random(22)
+    expected = 0
+    sweep = [(reg, dict(type1=1, dev=dev)) for dev in range(NUM_PORTS - 1) for reg in (0x19, 0x1A)]
+    for trial in range(120):
+        write = trial < len(sweep) or rng.random() < 0.7
+        reg = rng.choice((0x19, 0x1A, 0x19, 0x1A, 0x18, 0x1B, 0x01, 0x119, 0x11A))
+        target = rng.choice((dict(), dict(func=1), dict(type1=1, dev=0), dict(type1=1, dev=1),
+                             dict(type1=1, dev=2), dict(type1=1, dev=3), dict(type1=1, dev=4),
+                             dict(type1=1, dev=1, func=3)))
+        if trial < len(sweep):
+            reg, target = sweep[trial]
+        be = rng.randrange(16)
+        data = rng.randrange(1 << 32)
+        await env.access(write, reg, data, be=be, bus=2, ready_delay=rng.randrange(3), **target)
+        request = dict(type1=target.get("type1", 0), dev=target.get("dev", 0), func=target.get("func", 0),
+                       reg_num=reg, write=int(write), first_be=be, wdata=data)
+        pulse = expected_slot_write(request, hotplug)
+        if pulse["ctl_wr"] or pulse["cap_wr"]:
+            expected += 1
+    await RisingEdge(dut.i_clk)
+    assert len(seen) == expected, f"{len(seen)} slot writes seen, {expected} expected"
+    if hotplug:
+        assert expected > 10, "too few slot writes drawn"
+        for k in range(NUM_PORTS - 1):
+            assert any(p["ctl_wr"] == 1 << k for p in seen), f"no 68h write of bridge {k + 1}"
+            assert any(p["cap_wr"] == 1 << k for p in seen), f"no 64h write of bridge {k + 1}"
+
+
+@cocotb.test()
+async def test_interrupt_fields(dut):
+    """Interrupt Pin, Line, Disable and Status exist on the downstream
+    bridges when both hot-plug and INTx are built, and read 0 elsewhere."""
+    env = CfgEnv(dut)
+    await env.start()
+    hotplug, intx = int(dut.HOTPLUG_EN.value), int(dut.INTX_EN.value)
+    for bridge in range(NUM_PORTS):
+        own = has_interrupt(bridge, hotplug, intx)
+        assert await env.read_at(bridge, 0x03C) == (0x100 if own else 0), f"bridge {bridge} pin"
+        await env.write_at(bridge, 0x03C, 0x0000_FF5A)
+        assert await env.read_at(bridge, 0x03C) == (0x15A if own else 0), f"bridge {bridge} line"
+        await env.write_at(bridge, 0x03C, 0x0000_00C3, be=0b0010)
+        assert await env.read_at(bridge, 0x03C) == (0x15A if own else 0), "line written without its enable"
+
+        # Interrupt Disable drives o_int_disable of its own port
+        await env.write_at(bridge, 0x004, 0x0000_0400)
+        await ReadOnly()
+        assert int(dut.o_int_disable.value) == ((1 << (bridge - 1)) if own else 0), \
+            f"bridge {bridge}: int_disable {int(dut.o_int_disable.value):#x}"
+        await RisingEdge(dut.i_clk)
+        assert await env.read_at(bridge, 0x004) == (0x0010_0400 if own else 0x0010_0000)
+        await env.write_at(bridge, 0x004, 0x0000_0000, be=0b0010)
+        await ReadOnly()
+        assert int(dut.o_int_disable.value) == 0
+        await RisingEdge(dut.i_clk)
+
+    # Interrupt Status follows the pending input of each port
+    for pattern in (0b0001, 0b1010, 0b1111, 0b0000):
+        dut.i_int_pending.value = pattern
+        for bridge in range(NUM_PORTS):
+            pending = bridge != 0 and (pattern >> (bridge - 1)) & 1
+            status = await env.read_at(bridge, 0x004)
+            expected = 0x0010_0000 | ((1 << 19) if pending and has_interrupt(bridge, hotplug, intx) else 0)
+            assert status == expected, f"pending {pattern:04b} bridge {bridge}: {status:#010x}"
+
+    # Interrupt Disable and Line are core-reset registers
+    for bridge in range(1, NUM_PORTS):
+        await env.write_at(bridge, 0x004, 0x0000_0400)
+        await env.write_at(bridge, 0x03C, 0x0000_0077)
+    await env.core_reset()
+    await ReadOnly()
+    assert int(dut.o_int_disable.value) == 0
+    await RisingEdge(dut.i_clk)
+    for bridge in range(1, NUM_PORTS):
+        assert await env.read_at(bridge, 0x03C) == (0x100 if has_interrupt(bridge, hotplug, intx) else 0)
+
+
+@cocotb.test()
+async def test_captured_slot_power(dut):
+    """Device Capabilities bits 27:18 of the upstream bridge read the captured
+    slot power limit; the downstream bridges read 0 there."""
+    env = CfgEnv(dut)
+    await env.start()
+    for power in (0x019, 0x3FF, 0x2A5, 0x000):
+        dut.i_captured_power.value = power
+        assert await env.read_at(0, 0x054) == 0x0000_8022 | (power << 18)
+        for bridge in range(1, NUM_PORTS):
+            assert await env.read_at(bridge, 0x054) == 0x0000_8022
+        await env.write_at(0, 0x054, 0)
+        assert await env.read_at(0, 0x054) == 0x0000_8022 | (power << 18)

@@ -14,11 +14,11 @@ from unit_run import run_unit  # noqa: E402
 CASE_DIR = Path(__file__).resolve().parent
 
 
-@pytest.mark.parametrize("intx_en", [1, 0])
-def test_cfg(intx_en):
+@pytest.mark.parametrize("hotplug_en,intx_en", [(1, 1), (0, 0), (1, 0), (0, 1)])
+def test_cfg(hotplug_en, intx_en):
     files = ["csw_pkg.sv", "csw_cfg_pkg.sv", "csw_cfg_bridge.sv", "csw_cfg.sv"]
-    failures = run_unit(f"cfg-intx{intx_en}", "csw_cfg", files, "cfg_cases", CASE_DIR,
-                        parameters={"INTX_EN": intx_en, "HOTPLUG_EN": intx_en})
+    failures = run_unit(f"cfg-hotplug{hotplug_en}-intx{intx_en}", "csw_cfg", files, "cfg_cases",
+                        CASE_DIR, parameters={"INTX_EN": intx_en, "HOTPLUG_EN": hotplug_en})
     assert not failures, "\n".join(failures)
 
 
