@@ -74,11 +74,6 @@ module csw_err
   input  msg_gen_t                               i_svc_msg
 );
 
-  assign o_svc_msg_ready = 1'b0;
-
-  logic unused_svc;
-  assign unused_svc = ^{i_svc_msg_valid, i_svc_msg};
-
   // ===========================================================================
   // Link-down flush
   // ===========================================================================
@@ -119,6 +114,9 @@ module csw_err
   logic     msg_valid;
   logic     msg_ready;
   msg_gen_t msg;
+  logic     rep_msg_valid;
+  logic     rep_msg_ready;
+  msg_gen_t rep_msg;
 
   csw_err_writer u_writer (
     .i_clk           (i_clk),
@@ -190,10 +188,33 @@ module csw_err
     .i_err_cfg      (i_err_cfg),
     .o_err_set      (o_err_set),
     .o_err_cnt      (o_err_cnt),
-    .o_msg_valid    (msg_valid),
-    .i_msg_ready    (msg_ready),
-    .o_msg          (msg)
+    .o_msg_valid    (rep_msg_valid),
+    .i_msg_ready    (rep_msg_ready),
+    .o_msg          (rep_msg)
   );
+
+  // ===========================================================================
+  // Message arbitration
+  // ===========================================================================
+  // Error and port services messages alternate when both wait. The flop
+  // follows the source on offer until the writer takes it, so the writer's
+  // request never changes under it, and then passes the turn to the other.
+  logic pick_svc;
+  logic turn_svc_r;
+
+  assign pick_svc        = i_svc_msg_valid && (!rep_msg_valid || turn_svc_r);
+  assign msg_valid       = i_svc_msg_valid || rep_msg_valid;
+  assign msg             = pick_svc ? i_svc_msg : rep_msg;
+  assign o_svc_msg_ready = msg_ready && pick_svc;
+  assign rep_msg_ready   = msg_ready && !pick_svc;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_svc_r <= 1'b0;
+    end else if (msg_valid) begin
+      turn_svc_r <= msg_ready ? !pick_svc : pick_svc;
+    end
+  end
 
   // ===========================================================================
   // Chain discard
@@ -217,6 +238,16 @@ module csw_err
     !i_rst_n |-> o_link_enable == '0);
   a_cfg_ur_spaced : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cfg_ur |-> !cfg_ur_pend_r);
+  a_svc_msg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_svc_msg_valid && !o_svc_msg_ready |=> i_svc_msg_valid && $stable(i_svc_msg));
+  a_svc_msg_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_svc_msg_valid |-> !$isunknown(i_svc_msg));
+  a_msg_pick_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    msg_valid && !msg_ready |=> $stable(pick_svc));
+  a_msg_turns : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    msg_ready && pick_svc ##1 rep_msg_valid |-> !pick_svc);
+  a_msg_turns_back : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rep_msg_ready && rep_msg_valid ##1 i_svc_msg_valid |-> pick_svc);
 `endif
 
 endmodule

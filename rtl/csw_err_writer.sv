@@ -156,9 +156,11 @@ module csw_err_writer
       if (gnt[0]) begin
         cpl_r <= i_cpl;
       end else if (gnt[REQ_MSG]) begin
-        cpl_r        <= '0;
-        cpl_r.port   <= i_msg.port;
-        cpl_r.req_id <= i_msg.req_id;
+        cpl_r           <= '0;
+        cpl_r.port      <= i_msg.port;
+        cpl_r.req_id    <= i_msg.req_id;
+        cpl_r.with_data <= i_msg.with_data;
+        cpl_r.data      <= i_msg.data;
       end else begin
         cpl_r <= ur_cpl;
       end
@@ -234,8 +236,12 @@ module csw_err_writer
   assign cpl_dw1 = {cpl_r.cpl_id, cpl_r.status, 1'b0, cpl_r.byte_count};
   assign cpl_dw2 = {cpl_r.req_id, cpl_r.tag, 1'b0, cpl_r.lower_addr};
 
-  // Msg without data: TC 0, no attributes, Length 0, Tag 0
-  assign msg_dw0 = {FMT_4DW, TYPE_MSG_HI, routing_r, 24'h00_0000};
+  // TC 0, no attributes, Tag 0, Length 1 for a MsgD and 0 for a Msg
+  assign msg_dw0 = {cpl_r.with_data ? FMT_4DW_DATA : FMT_4DW,
+                    TYPE_MSG_HI,
+                    routing_r,
+                    14'h0000,
+                    cpl_r.with_data ? 10'd1 : 10'd0};
   assign msg_dw1 = {cpl_r.req_id, 8'h00, code_r};
 
   // ===========================================================================
@@ -247,7 +253,8 @@ module csw_err_writer
 
   always_comb begin
     if (msg_r) begin
-      o_wr_data = {{(CELL_DW - MSG_HDR_DW) * 32{1'b0}},
+      o_wr_data = {{(CELL_DW - MSG_HDR_DW - 1) * 32{1'b0}},
+                   cpl_r.with_data ? cpl_r.data : 32'h0000_0000,
                    32'h0000_0000,
                    32'h0000_0000,
                    wire_order(msg_dw1),
@@ -264,7 +271,7 @@ module csw_err_writer
   always_comb begin
     o_wr_link          = '0;
     o_wr_link.last     = 1'b1;
-    o_wr_link.dw_count = msg_r ? 4'(MSG_HDR_DW)
+    o_wr_link.dw_count = msg_r ? (cpl_r.with_data ? 4'(MSG_HDR_DW + 1) : 4'(MSG_HDR_DW))
                        : (cpl_r.with_data ? 4'(CPL_HDR_DW + 1) : 4'(CPL_HDR_DW));
   end
 
@@ -281,7 +288,8 @@ module csw_err_writer
     o_enq_desc.stamp_src = stamp_src_r;
     if (msg_r) begin
       o_enq_desc.cell0    = msg_cell_r;
-      o_enq_desc.dwords   = TLP_DW_W'(MSG_HDR_DW);
+      o_enq_desc.dwords   = cpl_r.with_data ? TLP_DW_W'(MSG_HDR_DW + 1) : TLP_DW_W'(MSG_HDR_DW);
+      o_enq_desc.tx_data  = cpl_r.with_data ? TLP_DCRED_W'(1) : '0;
       o_enq_desc.ret_src  = SRC_LOCAL;
       o_enq_desc.ret_cls  = CLS_P;
       o_enq_desc.ret_data = TLP_DCRED_W'(1);
@@ -299,7 +307,8 @@ module csw_err_writer
   // Local cells in use
   // ===========================================================================
   // Each message holds one cell, taken at its write grant and given back by
-  // the egress departure that names the local writer.
+  // the egress departure that names the local writer. Broadcast copies
+  // return with their own source and are not counted here.
   logic [NUM_PORTS-1:0] local_ret;
   logic [RET_W-1:0]     ret_count;
   logic                 take_cell;
@@ -349,6 +358,8 @@ module csw_err_writer
     i_msg_valid && !o_msg_ready |=> i_msg_valid && $stable(i_msg));
   a_msg_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_msg_valid |-> i_msg.port < PORT_W'(NUM_PORTS));
+  a_msg_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_msg_valid |-> !$isunknown({i_msg.port, i_msg.routing, i_msg.code, i_msg.with_data}));
   a_one_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(gnt));
   a_wr_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)

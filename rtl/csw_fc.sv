@@ -135,7 +135,7 @@ module csw_fc
   // A return counts whatever the state of its port's link, because the
   // flush of a port waits for all of its credits before the restart.
   for (genvar p = 0; p < PORTS; p++) begin : g_req
-    // A return to the local writer is taken and dropped
+    // A return to the local writer or of a broadcast copy is taken and dropped
     assign req_valid[p]         = i_ing_ret_valid[p];
     assign req_valid[PORTS + p] = i_egr_ret_valid[p];
     assign req_keep[p]          = 1'b1;
@@ -568,7 +568,7 @@ module csw_fc
 
   for (genvar e = 0; e < PORTS; e++) begin : g_ret_chk
     a_egr_ret_src : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_egr_ret_valid[e] |-> i_egr_ret_src[e] <= SRC_LOCAL);
+      i_egr_ret_valid[e] |-> i_egr_ret_src[e] <= SRC_REPL);
     a_egr_ret_cls : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_egr_ret_valid[e] |-> i_egr_ret_cls[e] != 2'd3);
     a_ing_ret_cls : assert property (@(posedge i_clk) disable iff (!i_rst_n)
