@@ -46,18 +46,22 @@ module csw_cfg_bridge
   localparam bit          UPSTREAM   = (PORT_INDEX == 0);
   localparam bit          HAS_SLOT   = !UPSTREAM && HOTPLUG_EN;
   localparam bit          HAS_INT    = HAS_SLOT && INTX_EN;
-  localparam logic [7:0]  INT_PIN    = HAS_INT ? 8'h01 : 8'h00;
-  localparam logic [31:0] INT_CMD    = HAS_INT ? 32'h0000_0400 : 32'h0;
-  localparam logic [31:0] INT_LINE   = HAS_INT ? 32'h0000_00FF : 32'h0;
-
-  // Button, power controller, MRL sensor, both indicators, hot-plug capable
-  localparam logic [6:0]  SLOT_FEATURES = 7'b101_1111;
-  localparam logic [31:0] SLOT_CAP      = {13'(PORT_INDEX), 2'b00, SLOT_POWER_SCALE,
-                                           SLOT_POWER_VALUE, SLOT_FEATURES};
   localparam logic [3:0]  MAX_SPEED  = UPSTREAM ? 4'b0101 : 4'b0100;
   localparam logic [5:0]  MAX_WIDTH  = 6'd4;
   localparam logic [3:0]  PORT_TYPE  = UPSTREAM ? 4'b0101 : 4'b0110;
   localparam logic [6:0]  SPEEDS     = UPSTREAM ? 7'b0011111 : 7'b0001111;
+
+  // Own interrupt
+  localparam logic [7:0]  INT_PIN    = HAS_INT ? 8'h01 : 8'h00;
+  localparam logic [31:0] INT_CMD    = HAS_INT ? 32'h0000_0400 : 32'h0;
+  localparam logic [31:0] INT_LINE   = HAS_INT ? 32'h0000_00FF : 32'h0;
+
+  // Slot: button, power controller, MRL sensor, both indicators, hot-plug
+  // capable, 25 W; Slot Control and Status bits that exist
+  localparam logic [6:0]  SLOT_FEATURES = 7'b101_1111;
+  localparam logic [31:0] SLOT_CAP      = {13'(PORT_INDEX), 2'b00, SLOT_POWER_SCALE,
+                                           SLOT_POWER_VALUE, SLOT_FEATURES};
+  localparam logic [31:0] SLOT_CTL_BITS = 32'h017F_37FF;
 
   // ===========================================================================
   // Register map
@@ -222,7 +226,7 @@ module csw_cfg_bridge
     value[SLOT_PMCSR][1:0]     = {2{d3hot_r}};
     value[SLOT_CMD][19]        = HAS_INT && i_int_pending;
     value[SLOT_DEV_CAP][27:18] = UPSTREAM ? i_captured_power : 10'h0;
-    value[SLOT_SLOT_CTL]       = HAS_SLOT ? i_slot_ctl : 32'h0;
+    value[SLOT_SLOT_CTL]       = HAS_SLOT ? (i_slot_ctl & SLOT_CTL_BITS) : 32'h0;
     value[SLOT_LINK_CTL]       = value[SLOT_LINK_CTL] | link_status;
     value[SLOT_CNT_MALF]       = 32'(i_err_cnt.malformed);
     value[SLOT_CNT_UR]         = 32'(i_err_cnt.unsupported);

@@ -204,7 +204,13 @@ module csw_err
 
   assign pick_svc        = i_svc_msg_valid && (!rep_msg_valid || turn_svc_r);
   assign msg_valid       = i_svc_msg_valid || rep_msg_valid;
-  assign msg             = pick_svc ? i_svc_msg : rep_msg;
+
+  // Error messages carry no data, so the data dword always comes from the
+  // port services and the writer ignores it without with_data
+  always_comb begin
+    msg      = pick_svc ? i_svc_msg : rep_msg;
+    msg.data = i_svc_msg.data;
+  end
   assign o_svc_msg_ready = msg_ready && pick_svc;
   assign rep_msg_ready   = msg_ready && !pick_svc;
 
@@ -238,6 +244,8 @@ module csw_err
     !i_rst_n |-> o_link_enable == '0);
   a_cfg_ur_spaced : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cfg_ur |-> !cfg_ur_pend_r);
+  a_rep_msg_no_data : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rep_msg_valid |-> !rep_msg.with_data);
   a_svc_msg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_svc_msg_valid && !o_svc_msg_ready |=> i_svc_msg_valid && $stable(i_svc_msg));
   a_svc_msg_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -355,7 +355,10 @@ module csw_err_writer
   a_cpl_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cpl_valid |-> i_cpl.port < PORT_W'(NUM_PORTS));
   a_msg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_msg_valid && !o_msg_ready |=> i_msg_valid && $stable(i_msg));
+    i_msg_valid && !o_msg_ready |=> i_msg_valid && $stable({i_msg.port, i_msg.routing, i_msg.code,
+                                                            i_msg.req_id, i_msg.with_data}));
+  a_msg_data_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_msg_valid && !o_msg_ready && i_msg.with_data |=> $stable(i_msg.data));
   a_msg_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_msg_valid |-> i_msg.port < PORT_W'(NUM_PORTS));
   a_msg_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)

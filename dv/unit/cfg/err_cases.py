@@ -24,6 +24,7 @@ UR_REQ = [("head_cell", 10), ("ret_src", 3), ("ret_cls", 2), ("ret_data", 6), ("
 ERR_CFG = [("bdf", 16), ("serr_en", 1), ("parity_resp", 1), ("bc_serr_en", 1),
            ("bc_parity_resp", 1), ("cor_rep_en", 1), ("nonfatal_rep_en", 1), ("fatal_rep_en", 1),
            ("ur_rep_en", 1), ("link_disable", 1)]
+MSG_GEN = [("port", 3), ("routing", 3), ("code", 8), ("req_id", 16), ("with_data", 1), ("data", 32)]
 ING_EVT = [("malformed", 1), ("overflow", 1), ("ur_np", 1), ("ur_posted", 1), ("cpl_drop", 1),
            ("poisoned", 1), ("poisoned_cpl", 1), ("sys_err_rx", 1)]
 
@@ -51,7 +52,8 @@ async def test_write_then_enqueue(dut):
                  "i_enq_ready", "i_egr_ret_valid", "i_egr_ret_src", "i_egr_ret_data",
                  "i_ing_evt", "i_free_count", "i_link_up", "i_sticky_rst_n", "i_ur_valid",
                  "i_ur", "i_drop_valid", "i_drop_cls", "i_egr_idle", "i_port_empty",
-                 "i_ing_busy", "i_ing_route_up", "i_rx_idle", "i_err_cfg", "i_cfg_ur"):
+                 "i_ing_busy", "i_ing_route_up", "i_rx_idle", "i_err_cfg", "i_cfg_ur",
+                 "i_svc_msg_valid", "i_svc_msg"):
         getattr(dut, name).value = 0
     await RisingEdge(dut.i_clk)
     await ReadOnly()
@@ -170,7 +172,7 @@ class ErrEnv:
         for name in ("i_cpl_valid", "i_cpl", "i_wr_gnt", "i_disc_ready", "i_enq_ready",
                      "i_egr_ret_valid", "i_egr_ret_src", "i_egr_ret_data", "i_ing_evt", "i_free_count",
                      "i_ur_valid", "i_ur", "i_drop_valid", "i_drop_cls", "i_ing_busy",
-                     "i_ing_route_up"):
+                     "i_ing_route_up", "i_cfg_ur", "i_svc_msg_valid", "i_svc_msg"):
             getattr(dut, name).value = 0
         # Vectors written bit by bit are kept here, because a write is not
         # seen by a read in the same time step
@@ -564,3 +566,150 @@ async def test_messages_and_local_cell_limit(dut):
         assert desc["cell0"] in cells
         assert (desc["dwords"], desc["tx_data"], desc["stamp_src"], desc["ret_src"], desc["ret_cls"],
                 desc["ret_data"]) == (4, 0, SRC_LOCAL, SRC_LOCAL, CLS_P, 1)
+
+
+# -----------------------------------------------------------------------------
+# Port services messages
+# -----------------------------------------------------------------------------
+def expected_svc_msg(msg: dict) -> bytes:
+    """A 4-dword Msg, or a MsgD whose one data dword follows the header."""
+    with_data = msg["with_data"]
+    dw0 = ((0b011 if with_data else 0b001) << 29) | (0b10 << 27) | (msg["routing"] << 24) | with_data
+    dw1 = (msg["req_id"] << 16) | msg["code"]
+    tlp = b"".join(dw.to_bytes(4, "big") for dw in (dw0, dw1, 0, 0))
+    if with_data:
+        tlp += msg["data"].to_bytes(4, "little")
+    return tlp
+
+
+def random_svc_msg(rng: random.Random) -> dict:
+    with_data = rng.randrange(2)
+    return dict(port=rng.randrange(PORTS), routing=rng.choice((0b100, 0b101)),
+                code=rng.choice((0x20, 0x21, 0x24, 0x27, 0x1B, 0x50)), req_id=rng.randrange(1 << 16),
+                with_data=with_data, data=rng.randrange(1 << 32))
+
+
+async def offer_svc(env: ErrEnv, msg: dict):
+    """One port services message, held until taken."""
+    dut = env.dut
+    dut.i_svc_msg.value = pack(MSG_GEN, msg)
+    dut.i_svc_msg_valid.value = 1
+    for _ in range(10 * WAIT_CYCLES):
+        await ReadOnly()
+        taken = int(dut.o_svc_msg_ready.value)
+        await RisingEdge(dut.i_clk)
+        if taken:
+            break
+    assert taken, "port services message not taken"
+    dut.i_svc_msg_valid.value = 0
+    # The data of an idle request may change freely
+    dut.i_svc_msg.value = pack(MSG_GEN, dict(data=env.rng.randrange(1 << 32)))
+
+
+async def depart_messages(env: ErrEnv, delay: int):
+    """Each posted enqueue leaves its egress port some cycles later."""
+    seen = 0
+    while True:
+        await RisingEdge(env.dut.i_clk)
+        for enq in env.enqueues[seen:]:
+            if enq["cls"] == CLS_P:
+                env.departures.append(env.cycle + delay)
+        seen = len(env.enqueues)
+
+
+def check_message(env: ErrEnv, write: dict, expected: bytes, port: int):
+    """A message cell and its one posted enqueue."""
+    assert write["pop"] == 1
+    assert write["data"][:len(expected)] == expected, f"cell {write['data'].hex()} expected {expected.hex()}"
+    assert write["data"][len(expected):] == bytes(32 - len(expected))
+    assert write["link"] == dict(next0=0, next1=0, last=1, dw_count=len(expected) // 4)
+    enqs = [e for e in env.enqueues if e["desc"]["cell0"] == write["cell"]]
+    assert len(enqs) == 1, f"message cell {write['cell']} enqueued {len(enqs)} times"
+    assert enqs[0]["cycle"] > write["cycle"]
+    assert (enqs[0]["port"], enqs[0]["cls"]) == (port, CLS_P)
+    assert enqs[0]["desc"] == dict(cell0=write["cell"], cell1=0, dwords=len(expected) // 4,
+                                   tx_data=int(len(expected) > 16), ro=0, stamp_src=SRC_LOCAL, stamp=0,
+                                   ret_src=SRC_LOCAL, ret_cls=CLS_P, ret_data=1)
+
+
+@cocotb.test()
+async def test_svc_messages_with_data(dut):
+    """Port services messages with and without a data dword, to every port:
+    each gets a new cell, a MsgD carries Length 1 and its data as dword 4,
+    and is enqueued posted with one data credit."""
+    env = ErrEnv(dut, 15)
+    await env.start()
+    cocotb.start_soon(depart_messages(env, 12))
+    msgs = [random_svc_msg(env.rng) for _ in range(24)]
+    msgs[0].update(port=2, routing=0b100, code=0x50, req_id=0x0208, with_data=1, data=0x0000_0019)
+    msgs[1].update(port=0, routing=0b101, code=0x1B, req_id=0x0100, with_data=0)
+    for msg in msgs:
+        await offer_svc(env, msg)
+        await env.cycles(env.rng.randrange(3))
+    await env.cycles(60)
+    writes = [w for w in env.writes if w["pop"]]
+    assert len(writes) == len(msgs), f"{len(writes)} cells written for {len(msgs)} messages"
+    for write, msg in zip(writes, msgs):
+        check_message(env, write, expected_svc_msg(msg), msg["port"])
+    assert writes[0]["data"][16:20] == bytes((0x19, 0, 0, 0)), "slot power data byte 0"
+    assert len(env.enqueues) == len(msgs)
+
+
+@cocotb.test()
+async def test_message_arbitration(dut):
+    """Error messages and port services messages offered together while the
+    store, the queue and the local cell limit hold the writer back: every
+    message is written once, the port services order is kept, and a source
+    passed over is served next."""
+    env = ErrEnv(dut, 16)
+    env.max_delay = 5
+    await env.start()
+    for p in range(PORTS):
+        env.err_cfg[p].update(cor_rep_en=1, nonfatal_rep_en=1, fatal_rep_en=1, ur_rep_en=1)
+    env.drive_cfg()
+    cocotb.start_soon(depart_messages(env, 40))
+
+    handovers = []
+
+    async def watch():
+        while True:
+            await ReadOnly()
+            if int(dut.u_writer.o_msg_ready.value):
+                both = int(dut.i_svc_msg_valid.value) and int(dut.rep_msg_valid.value)
+                handovers.append((int(dut.pick_svc.value), both))
+            await RisingEdge(dut.i_clk)
+
+    cocotb.start_soon(watch())
+    msgs = [random_svc_msg(env.rng) for _ in range(20)]
+
+    async def svc_source():
+        for msg in msgs:
+            await offer_svc(env, msg)
+
+    codes = {"malformed": 0x33, "ur_posted": 0x31, "cpl_drop": 0x30}
+    events = [(p, name) for p in range(PORTS) for name in codes]
+    source = cocotb.start_soon(svc_source())
+    await raise_events(env, events)
+    await source
+    await env.cycles(300)
+
+    writes = [w for w in env.writes if w["pop"]]
+    assert len(writes) == len(msgs) + len(events), f"{len(writes)} messages written"
+    assert [source for source, _ in handovers].count(1) == len(msgs)
+    svc_writes = [w for w, (source, _) in zip(writes, handovers) if source]
+    for write, msg in zip(svc_writes, msgs):
+        check_message(env, write, expected_svc_msg(msg), msg["port"])
+    err_writes = [w for w, (source, _) in zip(writes, handovers) if not source]
+    expected = sorted(expected_msg(0, codes[name], env.err_cfg[p]["bdf"]) for p, name in events)
+    assert sorted(w["data"][:16] for w in err_writes) == expected, "error message contents"
+    for write in err_writes:
+        check_message(env, write, write["data"][:16], 0)
+
+    # A source passed over at a handover is served at the next one
+    contested = 0
+    for index in range(len(handovers) - 1):
+        if handovers[index][1]:
+            contested += 1
+            assert handovers[index + 1][0] != handovers[index][0], \
+                f"handover {index + 1}: one source served twice while the other waited"
+    assert contested >= 10, f"only {contested} handovers with both sources waiting"

@@ -355,6 +355,36 @@ async def test_same_source_returns(dut):
 
 
 @cocotb.test()
+async def test_broadcast_copy_returns(dut):
+    """Returns of broadcast copies (source 6, counted in cells) mixed with
+    port returns on every egress: each is taken within one round and none
+    reaches a credit limit."""
+    env = FcEnv(dut)
+    await env.start()
+    env.track_cr = True
+    dut.i_link_up.value = (1 << PORTS) - 1
+    await settle(env, 4)
+    rng = random.Random(9)
+    for _ in range(400):
+        for e in range(PORTS):
+            if len(env.egr_q[e]) < 3 and rng.random() < 0.4:
+                src = rng.choice((0, 6, 6, 5, rng.randrange(1, PORTS)))
+                data = rng.randint(1, 17) if src == 6 else rng.randint(0, 32)
+                env.ret_egr(e, src, P if src >= 5 else rng.choice((P, CPL)), data)
+        await env.step()
+    await env.drain(400)
+    await ReadOnly()
+    for p in range(PORTS):
+        for c in (P, NP, CPL):
+            grown = 0
+            if (p, c) in GROWABLE:
+                grown = (env.cl(p, c)[0] - expected_limit(env, p, c)[0]) % HDR_MOD
+            assert env.cl(p, c) == expected_limit(env, p, c, grown), \
+                f"port {p} class {c}: limit {env.cl(p, c)}, returned {env.returned[(p, c)]}"
+    assert env.longest_wait <= 2 * PORTS + 1, f"a return waited {env.longest_wait} cycles"
+
+
+@cocotb.test()
 async def test_random_returns_with_backpressure(dut):
     """Random returns from all ten returners to random sources and classes,
     with link-downs on some ports; every accepted credit counts exactly once."""
