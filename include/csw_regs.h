@@ -53,11 +53,15 @@
 #define CSW_CMD_PARITY_RESP             0x00000040u
 #define CSW_CMD_SERR_EN                 0x00000100u
 #define CSW_CMD_INTX_DISABLE            0x00000400u
+#define CSW_STATUS_INTX                 0x00080000u
 #define CSW_STATUS_CAP_LIST             0x00100000u
 #define CSW_STATUS_MASTER_PARITY        0x01000000u
 #define CSW_STATUS_SIGNALED_SERR        0x40000000u
 #define CSW_STATUS_DETECTED_PARITY      0x80000000u
-#define CSW_CMD_RW_MASK                 0x00000547u
+// Interrupt Disable, Interrupt Status and Interrupt Line exist only on the
+// downstream bridges of a build with hot-plug and INTx (Interrupt Pin 01h)
+#define CSW_CMD_RW_MASK                 0x00000147u
+#define CSW_CMD_INT_RW_MASK             0x00000547u
 #define CSW_CMD_W1C_MASK                0xC1000000u
 #define CSW_CMD_RESET                   0x00100000u
 
@@ -160,7 +164,8 @@
 #define CSW_BC_PARITY_RESP              0x00010000u
 #define CSW_BC_SERR_EN                  0x00020000u
 #define CSW_BC_SEC_BUS_RESET            0x00400000u
-#define CSW_INTR_RW_MASK                0x004300FFu
+#define CSW_INTR_RW_MASK                0x00430000u
+#define CSW_INTR_INT_RW_MASK            0x004300FFu
 #define CSW_INTR_RESET_INTX             0x00000100u
 #define CSW_INTR_RESET_NO_INTX          0x00000000u
 
@@ -208,6 +213,10 @@
 #define CSW_DEV_CAP_MPS_SHIFT           0u
 #define CSW_DEV_CAP_EXT_TAG             0x00000020u
 #define CSW_DEV_CAP_ROLE_BASED_ERR      0x00008000u
+#define CSW_DEV_CAP_PWR_VALUE_MASK      0x03FC0000u
+#define CSW_DEV_CAP_PWR_VALUE_SHIFT     18u
+#define CSW_DEV_CAP_PWR_SCALE_MASK      0x0C000000u
+#define CSW_DEV_CAP_PWR_SCALE_SHIFT     26u
 #define CSW_DEV_CAP_RESET               0x00008022u
 
 // Device Control, Device Status
@@ -265,13 +274,58 @@
 
 // Slot Capabilities, downstream bridges with hot-plug only
 #define CSW_SLOT_CAP                    0x064u
+#define CSW_SLOT_CAP_ATTN_BUTTON        0x00000001u
+#define CSW_SLOT_CAP_POWER_CTL          0x00000002u
+#define CSW_SLOT_CAP_MRL_SENSOR         0x00000004u
+#define CSW_SLOT_CAP_ATTN_IND           0x00000008u
+#define CSW_SLOT_CAP_POWER_IND          0x00000010u
+#define CSW_SLOT_CAP_SURPRISE           0x00000020u
+#define CSW_SLOT_CAP_HOTPLUG            0x00000040u
+#define CSW_SLOT_CAP_PWR_VALUE_MASK     0x00007F80u
+#define CSW_SLOT_CAP_PWR_VALUE_SHIFT    7u
+#define CSW_SLOT_CAP_PWR_SCALE_MASK     0x00018000u
+#define CSW_SLOT_CAP_PWR_SCALE_SHIFT    15u
+#define CSW_SLOT_CAP_INTERLOCK          0x00020000u
+#define CSW_SLOT_CAP_NO_CMD_COMPLETE    0x00040000u
 #define CSW_SLOT_CAP_NUMBER_MASK        0xFFF80000u
 #define CSW_SLOT_CAP_NUMBER_SHIFT       19u
-#define CSW_SLOT_CAP_DN_RESET(port)     ((unsigned long)(port) << 19)
+#define CSW_SLOT_POWER_VALUE            0x19u
+#define CSW_SLOT_POWER_SCALE            0x0u
+#define CSW_SLOT_CAP_DN_RESET(port)     (((unsigned long)(port) << 19) | 0x00000CDFu)
 
-// Slot Control and Status, root registers, second-generation device
-// registers, all reading zero
+// Slot Control, Slot Status, downstream bridges with hot-plug only
 #define CSW_SLOT_CTL                    0x068u
+#define CSW_SLOT_CTL_ATTN_BUTTON_EN     0x00000001u
+#define CSW_SLOT_CTL_POWER_FAULT_EN     0x00000002u
+#define CSW_SLOT_CTL_MRL_CHANGED_EN     0x00000004u
+#define CSW_SLOT_CTL_PRESENCE_EN        0x00000008u
+#define CSW_SLOT_CTL_CMD_COMPLETE_EN    0x00000010u
+#define CSW_SLOT_CTL_HOTPLUG_INT_EN     0x00000020u
+#define CSW_SLOT_CTL_ATTN_IND_MASK      0x000000C0u
+#define CSW_SLOT_CTL_ATTN_IND_SHIFT     6u
+#define CSW_SLOT_CTL_POWER_IND_MASK     0x00000300u
+#define CSW_SLOT_CTL_POWER_IND_SHIFT    8u
+#define CSW_SLOT_CTL_POWER_OFF          0x00000400u
+#define CSW_SLOT_CTL_DLL_CHANGED_EN     0x00001000u
+#define CSW_SLOT_CTL_AUTO_PWR_DISABLE   0x00002000u
+#define CSW_SLOT_STA_ATTN_BUTTON        0x00010000u
+#define CSW_SLOT_STA_POWER_FAULT        0x00020000u
+#define CSW_SLOT_STA_MRL_CHANGED        0x00040000u
+#define CSW_SLOT_STA_PRESENCE_CHANGED   0x00080000u
+#define CSW_SLOT_STA_CMD_COMPLETE       0x00100000u
+#define CSW_SLOT_STA_MRL_OPEN           0x00200000u
+#define CSW_SLOT_STA_PRESENCE           0x00400000u
+#define CSW_SLOT_STA_DLL_CHANGED        0x01000000u
+#define CSW_SLOT_CTL_RW_MASK            0x000037FFu
+#define CSW_SLOT_STA_W1C_MASK           0x011F0000u
+#define CSW_SLOT_CTL_RESET              0x000001C0u
+
+// Indicator Control encodings
+#define CSW_IND_ON                      0x1u
+#define CSW_IND_BLINK                   0x2u
+#define CSW_IND_OFF                     0x3u
+
+// Root registers, second-generation device registers, all reading zero
 #define CSW_ROOT_CTL                    0x06Cu
 #define CSW_ROOT_STA                    0x070u
 #define CSW_DEV_CAP2                    0x074u
