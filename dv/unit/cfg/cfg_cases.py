@@ -23,6 +23,7 @@ BRIDGE_ERR_SET = [("status", 16), ("sec_status", 16), ("dev_status", 4)]
 ERR_CNT = [("malformed", 16), ("unsupported", 16), ("flush_drop", 16), ("flush_ur", 16)]
 
 SLOT_WR = [("ctl_wr", 4), ("cap_wr", 4), ("be", 4), ("data", 32)]
+SLOT_CTL_BITS = 0x017F_37FF                      # bits of 68h that section 11.2 defines
 
 ERR_CFG_BITS = sum(width for _, width in BRIDGE_ERR_CFG)
 ERR_SET_BITS = sum(width for _, width in BRIDGE_ERR_SET)
@@ -629,7 +630,7 @@ async def test_slot_registers(dut):
             slot = hotplug and bridge != 0
             assert await env.read_at(bridge, 0x064) == (slot_capabilities(bridge) if slot else 0)
             control = await env.read_at(bridge, 0x068)
-            assert control == (values[bridge - 1] if slot else 0), \
+            assert control == ((values[bridge - 1] & SLOT_CTL_BITS) if slot else 0), \
                 f"bridge {bridge} 68h: {control:#010x}"
             status = await env.read_at(bridge, 0x050)
             assert (status >> 24) & 1 == int(slot), "Slot Implemented"

@@ -16,7 +16,7 @@ ERR_CFG  = [("bdf", 16), ("serr_en", 1), ("parity_resp", 1), ("bc_serr_en", 1), 
             ("link_disable", 1)]
 ERR_SET  = [("status", 16), ("sec_status", 16), ("dev_status", 4)]
 ERR_CNT  = [("malformed", 16), ("unsupported", 16), ("flush_drop", 16), ("flush_ur", 16)]
-MSG_GEN  = [("port", 3), ("routing", 3), ("code", 8), ("req_id", 16)]
+MSG_GEN  = [("port", 3), ("routing", 3), ("code", 8), ("req_id", 16), ("with_data", 1), ("data", 32)]
 
 # Register bits
 DEV_COR, DEV_NONFATAL, DEV_FATAL, DEV_UR = 0, 1, 2, 3
@@ -85,7 +85,7 @@ class ReportModel:
         if self.offer is None:
             return 0, None
         bridge, severity, req_id = self.offer
-        return 1, dict(port=0, routing=0, code=MSG_CODE[severity], req_id=req_id)
+        return 1, dict(port=0, routing=0, code=MSG_CODE[severity], req_id=req_id, with_data=0, data=0)
 
     def clock(self, events: list, drops: list, flush_urs: list, cfgs: list, ready: bool):
         """Advance one cycle; events[b] is an event name or None."""
