@@ -569,8 +569,8 @@ Non-posted, every port                   4 / 2     6 each
 Ports 1 to 4 posted and completion       1 / 32    17 each
 Local writer                                       8
 Replication reserve (broadcast copies)             51
-Preallocated cells, 3 per writer                   18
-Shared pool                                        209
+Preallocated cells, 3 per writer, 9 for port 0    24
+Shared pool                                        203
 Total                                              1024
 ======================================== ========= =========
 
@@ -624,7 +624,7 @@ Growth when stalled        Doubles the header window (1, 2, 4, 8, 9 headers)
 Cap                        160 cells, 9 headers and 288 data credits (157
                            cells)
 Pool                       11 steps, each counted as 18 cells (the most one
-                           step reserves), 198 of the 209 cells
+                           step reserves), 198 of the 203 cells
 Release                    Steps return to the pool at the port's restart
 ========================== ===================================================
 

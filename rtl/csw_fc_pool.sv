@@ -11,7 +11,7 @@ module csw_fc_pool
   parameter  logic [HCRED_W-1:0]   INIT_HDR  = HCRED_W'(1),
   parameter  logic [DCRED_W-1:0]   INIT_DATA = DCRED_W'(32),
   parameter  int                   CAP       = 160,
-  parameter  int                   POOL      = 209,
+  parameter  int                   POOL      = 203,
   parameter  int                   PERIOD    = 288,
   localparam int                   STEP_W    = 4
 ) (
