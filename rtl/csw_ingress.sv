@@ -675,6 +675,7 @@ module csw_ingress
         end
         default: begin
           if (head.bcast && (bc_mask != '0)) begin
+            is_fwd  = 1'b1;
             is_copy = 1'b1;
           end else begin
             is_drop            = 1'b1;
@@ -764,7 +765,7 @@ module csw_ingress
       svc_evt_r <= take ? svc_nxt : '0;
       if (take) begin
         d4_valid_r   <= 1'b1;
-        d4_enq_r     <= is_fwd || is_ur_cpl || is_copy;
+        d4_enq_r     <= is_fwd || is_ur_cpl;
         d4_cfg_r     <= is_local;
         d4_rw_r      <= is_ur_cpl;
         d4_disc_r    <= (is_drop && (head_cells != '0)) || (is_ur_cpl && (head_cells > 1));
@@ -795,13 +796,13 @@ module csw_ingress
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      d4_port_r     <= is_fwd ? head_route.port : is_copy ? first_port : PORT_W'(PORT_ID);
-      d4_cls_r      <= (is_fwd || is_copy) ? head.cls : CLS_CPL;
+      d4_port_r     <= is_copy ? first_port : is_fwd ? head_route.port : PORT_W'(PORT_ID);
+      d4_cls_r      <= is_fwd ? head.cls : CLS_CPL;
       d4_cell0_r    <= is_copy ? bc_cell0 : sl_cell0_r[free_ptr_r];
       d4_cell1_r    <= is_copy ? bc_cell1 : sl_cell1_r[free_ptr_r];
-      d4_dwords_r   <= (is_fwd || is_copy) ? head.dwords : TLP_DW_W'(UR_DWORDS);
-      d4_tx_data_r  <= is_fwd || is_copy;
-      d4_ro_r       <= (is_fwd || is_copy) ? ((head.cls == CLS_CPL) && head.attr[1]) : head.attr[1];
+      d4_dwords_r   <= is_fwd ? head.dwords : TLP_DW_W'(UR_DWORDS);
+      d4_tx_data_r  <= is_fwd;
+      d4_ro_r       <= is_fwd ? ((head.cls == CLS_CPL) && head.attr[1]) : head.attr[1];
       d4_ret_cls_r  <= head.cls;
       d4_ret_data_r <= head.credits;
       d4_req_id_r   <= head.req_id;
@@ -1164,7 +1165,7 @@ module csw_ingress
   a_no_alloc_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     parse |-> slot_count_r < SLOT_W'(SLOTS));
   a_fwd_has_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && (is_fwd || is_local || is_ur_cpl || is_copy) |-> head_cells != '0);
+    take && (is_fwd || is_local || is_ur_cpl) |-> head_cells != '0);
   a_fwd_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && is_fwd |-> head.credits <= LEN_DCRED_W'(32));
   a_evt_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1174,7 +1175,7 @@ module csw_ingress
   a_route_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     route_valid |-> !sl_routed_r[route_slot]);
   a_snapshot_fwd : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && is_fwd |-> sl_up_r[free_ptr_r][head_route.port]);
+    take && is_fwd && !is_copy |-> sl_up_r[free_ptr_r][head_route.port]);
   a_snapshot_ur : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && is_ur_cpl |-> sl_up_r[free_ptr_r][PORT_ID]);
   a_route_up_enq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
