@@ -127,11 +127,9 @@ module csw_cfg
   logic [NUM_PORTS-1:0]        sec_bus_reset;
   bridge_err_cfg_t [NUM_PORTS-1:0] err_cfg;
   cfg_slot_e                   rd_slot_r;
-  logic [NUM_PORTS-1:0][31:0]  slot_ctl;
   logic [NUM_PORTS-1:0]        int_pending;
   logic [NUM_PORTS-1:0]        int_disable;
 
-  assign slot_ctl    = {i_slot_ctl, 32'h0};
   assign int_pending = {i_int_pending, 1'b0};
 
   for (genvar b = 0; b < NUM_PORTS; b++) begin : g_bridge
@@ -159,7 +157,6 @@ module csw_cfg
       .o_cfg            (o_bridge_cfg[b]),
       .o_err_cfg        (err_cfg[b]),
       .o_sec_bus_reset  (sec_bus_reset[b]),
-      .i_slot_ctl       (slot_ctl[b]),
       .i_int_pending    (int_pending[b]),
       .i_captured_power (i_captured_power),
       .o_int_disable    (int_disable[b])
@@ -255,6 +252,21 @@ module csw_cfg
 
   assign with_data = !write_r && !ur_r;
 
+  // Slot Control and Status are held in the port services and read beside
+  // the bridges, which saves a multiplexer input in each of them. The
+  // upstream bridge's entry is zero, so the bridge index needs no check.
+  logic [31:0] rd_value;
+
+  if (HOTPLUG_EN) begin : g_slot_rd
+    logic [NUM_PORTS-1:0][31:0] slot_ctl;
+
+    assign slot_ctl = {i_slot_ctl, 32'h0};
+    assign rd_value = (rd_slot_r == SLOT_SLOT_CTL) ? (slot_ctl[target_r] & SLOT_CTL_BITS)
+                                                   : rd_data[target_r];
+  end else begin : g_no_slot_rd
+    assign rd_value = rd_data[target_r];
+  end
+
   // Absent devices answer with the upstream bridge's ID
   always_comb begin
     if (ur_r || (target_r == '0)) begin
@@ -275,7 +287,7 @@ module csw_cfg
     end
     if (state_r == S_READ) begin
       cpl_id_r    <= cpl_id;
-      data_r      <= with_data ? rd_data[target_r] : '0;
+      data_r      <= with_data ? rd_value : '0;
     end
   end
 

@@ -34,7 +34,6 @@ module csw_cfg_bridge
   output logic                  o_sec_bus_reset,
 
   // Port services
-  input  logic [31:0]           i_slot_ctl,
   input  logic                  i_int_pending,
   input  logic [9:0]            i_captured_power,
   output logic                  o_int_disable
@@ -56,12 +55,10 @@ module csw_cfg_bridge
   localparam logic [31:0] INT_CMD    = HAS_INT ? 32'h0000_0400 : 32'h0;
   localparam logic [31:0] INT_LINE   = HAS_INT ? 32'h0000_00FF : 32'h0;
 
-  // Slot: button, power controller, MRL sensor, both indicators, hot-plug
-  // capable, 25 W; Slot Control and Status bits that exist
+  // Button, power controller, MRL sensor, both indicators, hot-plug capable
   localparam logic [6:0]  SLOT_FEATURES = 7'b101_1111;
   localparam logic [31:0] SLOT_CAP      = {13'(PORT_INDEX), 2'b00, SLOT_POWER_SCALE,
                                            SLOT_POWER_VALUE, SLOT_FEATURES};
-  localparam logic [31:0] SLOT_CTL_BITS = 32'h017F_37FF;
 
   // ===========================================================================
   // Register map
@@ -226,7 +223,6 @@ module csw_cfg_bridge
     value[SLOT_PMCSR][1:0]     = {2{d3hot_r}};
     value[SLOT_CMD][19]        = HAS_INT && i_int_pending;
     value[SLOT_DEV_CAP][27:18] = UPSTREAM ? i_captured_power : 10'h0;
-    value[SLOT_SLOT_CTL]       = HAS_SLOT ? (i_slot_ctl & SLOT_CTL_BITS) : 32'h0;
     value[SLOT_LINK_CTL]       = value[SLOT_LINK_CTL] | link_status;
     value[SLOT_CNT_MALF]       = 32'(i_err_cnt.malformed);
     value[SLOT_CNT_UR]         = 32'(i_err_cnt.unsupported);
@@ -279,7 +275,7 @@ module csw_cfg_bridge
 
   // Each bridge uses its own part of the port services inputs
   logic unused_svc;
-  assign unused_svc = ^{i_slot_ctl, i_int_pending, i_captured_power};
+  assign unused_svc = ^{i_int_pending, i_captured_power};
 
   // ===========================================================================
   // Assertions

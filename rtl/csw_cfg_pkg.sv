@@ -102,6 +102,9 @@ package csw_cfg_pkg;
     return (slot == SLOT_ID) || (slot_offset(slot) != 12'h000);
   endfunction
 
+  // Bits of Slot Control and Slot Status that exist
+  localparam logic [31:0] SLOT_CTL_BITS = 32'h017F_37FF;
+
   // Slot registers held by the port services, absent without hot-plug
   function automatic bit slot_hotplug(input cfg_slot_e slot);
     return (slot == SLOT_SLOT_CAP) || (slot == SLOT_SLOT_CTL);
