@@ -110,6 +110,7 @@ module csw_err_writer
   // Job register
   // ===========================================================================
   cpl_gen_t         cpl_r;
+  logic [31:0]      data_r;
   logic             msg_r;
   logic [SRC_W-1:0] stamp_src_r;
   logic             ro_r;
@@ -160,10 +161,16 @@ module csw_err_writer
         cpl_r.port      <= i_msg.port;
         cpl_r.req_id    <= i_msg.req_id;
         cpl_r.with_data <= i_msg.with_data;
-        cpl_r.data      <= i_msg.data;
       end else begin
         cpl_r <= ur_cpl;
       end
+    end
+  end
+
+  // The data dword is read only under with_data, so a UR leaves it as it is
+  always_ff @(posedge i_clk) begin
+    if (gnt[0] || gnt[REQ_MSG]) begin
+      data_r <= gnt[0] ? i_cpl.data : i_msg.data;
     end
   end
 
@@ -254,14 +261,14 @@ module csw_err_writer
   always_comb begin
     if (msg_r) begin
       o_wr_data = {{(CELL_DW - MSG_HDR_DW - 1) * 32{1'b0}},
-                   cpl_r.with_data ? cpl_r.data : 32'h0000_0000,
+                   cpl_r.with_data ? data_r : 32'h0000_0000,
                    32'h0000_0000,
                    32'h0000_0000,
                    wire_order(msg_dw1),
                    wire_order(msg_dw0)};
     end else begin
       o_wr_data = {{(CELL_DW - CPL_HDR_DW - 1) * 32{1'b0}},
-                   cpl_r.with_data ? cpl_r.data : 32'h0000_0000,
+                   cpl_r.with_data ? data_r : 32'h0000_0000,
                    wire_order(cpl_dw2),
                    wire_order(cpl_dw1),
                    wire_order(cpl_dw0)};
@@ -328,8 +335,9 @@ module csw_err_writer
     end
   end
 
+  // The job's data dword is held in data_r, so the copy in cpl_r is unused
   logic unused_ret;
-  assign unused_ret = ^i_egr_ret_data ^ (^i_pre_cell[PREALLOC-1:1]);
+  assign unused_ret = ^i_egr_ret_data ^ (^i_pre_cell[PREALLOC-1:1]) ^ (^cpl_r.data);
 
   // ===========================================================================
   // Assertions
