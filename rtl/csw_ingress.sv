@@ -675,8 +675,9 @@ module csw_ingress
         end
         default: begin
           if (head.bcast && (bc_mask != '0)) begin
-            is_fwd  = 1'b1;
-            is_copy = 1'b1;
+            is_fwd           = 1'b1;
+            is_copy          = 1'b1;
+            evt_nxt.poisoned = head.ep;
           end else begin
             is_drop            = 1'b1;
             evt_nxt.sys_err_rx = head.sys_err;

@@ -31,6 +31,7 @@ module csw_svc
   output logic [NUM_PORTS-1:1]                   o_int_pending,
   output logic [9:0]                             o_captured_power,
   input  logic [NUM_PORTS-1:0][15:0]             i_bridge_id,
+  input  logic [NUM_PORTS-1:1]                   i_local_ret,
 
   // Generated messages
   output logic                                   o_msg_valid,
@@ -174,6 +175,7 @@ module csw_svc
       logic [31:0] status_nxt;
       logic [31:0] wr_mask;
       logic        sspl_owed_r;
+      logic        sspl_queued_r;
 
       csw_sync #(
         .WIDTH (4)
@@ -200,8 +202,8 @@ module csw_svc
         end
       end
 
-      assign link_rise = i_link_up[k] && !link_prev_r;
-      assign link_edge = i_link_up[k] ^ link_prev_r;
+      assign link_rise = settled && i_link_up[k] && !link_prev_r;
+      assign link_edge = settled && (i_link_up[k] ^ link_prev_r);
 
       // Byte-enabled write of the RW bits
       assign wr_mask = {{8{i_slot_wr.be[3]}}, {8{i_slot_wr.be[2]}},
@@ -278,25 +280,41 @@ module csw_svc
       end
 
       // Set_Slot_Power_Limit owed to the link. A link-down drops it, because
-      // the flush of the port would drop the message anyway.
+      // the flush of the port would drop the message anyway. One message of
+      // the port stays in the store at most: a request made while one is
+      // queued merges with it, so a starved or idle link cannot hold more
+      // than one of the local writer's cells. The local writer's only TLPs
+      // to ports 1 to 4 are these messages, so any local return of the port
+      // is this one leaving.
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           sspl_owed_r <= 1'b0;
         end else if (link_dn[k]) begin
           sspl_owed_r <= 1'b0;
-        end else if ((link_rise && !ctl_r[SC_ASPL_DIS]) || i_slot_wr.cap_wr[k]) begin
+        end else if (((link_rise && !ctl_r[SC_ASPL_DIS]) || i_slot_wr.cap_wr[k]) && !sspl_queued_r) begin
           sspl_owed_r <= 1'b1;
         end else if (load && grant[REQ_SSPL+k-1]) begin
           sspl_owed_r <= 1'b0;
         end
       end
 
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          sspl_queued_r <= 1'b0;
+        end else if (fire && (msg_kind_r == MK_SSPL) && (msg_sel_r == 2'(k - 1))) begin
+          sspl_queued_r <= 1'b1;
+        end else if (i_local_ret[k]) begin
+          sspl_queued_r <= 1'b0;
+        end
+      end
+
       assign sspl_req[k] = sspl_owed_r;
     end
   end else begin : g_no_hotplug
-    assign o_power_on    = '0;
-    assign o_attn_ind    = '0;
-    assign o_power_ind   = '0;
+    // Slot outputs hold the default build's reset values of Slot Control
+    assign o_power_on    = '1;
+    assign o_attn_ind    = {(NUM_PORTS - 1){2'b11}};
+    assign o_power_ind   = {(NUM_PORTS - 1){2'b01}};
     assign o_slot_ctl    = '0;
     assign o_int_pending = '0;
     assign own_int       = '0;
@@ -304,7 +322,7 @@ module csw_svc
 
     logic unused_slot;
     assign unused_slot = ^{i_attn_button, i_presence, i_mrl_open, i_power_fault, i_slot_wr,
-                           i_int_disable};
+                           i_int_disable, i_local_ret};
   end
 
   // ===========================================================================

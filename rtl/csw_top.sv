@@ -900,11 +900,20 @@ module csw_top
   // Port services
   // ===========================================================================
   logic [NUM_PORTS-1:0] repl_src;
+  logic [NUM_PORTS-1:0] local_src;
+  logic [NUM_PORTS-1:0] local_ret;
 
   for (genvar b = 0; b < NUM_PORTS; b++) begin : g_bridge_id
     assign bridge_id[b] = err_cfg[b].bdf;
     assign repl_src[b]  = (egr_ret_src[b] == SRC_REPL);
+    assign local_src[b] = (egr_ret_src[b] == SRC_LOCAL);
   end
+
+  // A local TLP leaving port k (k = 1 to 4) is that port's slot power message
+  assign local_ret = egr_ret_valid & egr_ret_ready & local_src;
+
+  logic unused_local_ret;
+  assign unused_local_ret = local_ret[0];
 
   // A broadcast copy returns its cells to ingress 0's reserve
   assign repl_ret_valid = egr_ret_valid & egr_ret_ready & repl_src;
@@ -930,6 +939,7 @@ module csw_top
     .o_int_pending    (int_pending),
     .o_captured_power (captured_power),
     .i_bridge_id      (bridge_id),
+    .i_local_ret      (local_ret[NUM_PORTS-1:1]),
     .o_msg_valid      (svc_msg_valid),
     .i_msg_ready      (svc_msg_ready),
     .o_msg            (svc_msg)

@@ -43,6 +43,8 @@ class SvcEnv:
         self.int_disable = {k: 0 for k in DOWN}
         self.bridge_ids = [bridge_id(b, UP_BUS, INTERNAL_BUS) for b in range(PORTS)]
         self.ready = 1
+        self.local_ret = {}
+        self.returns = []               # (cycle, port) of slot power messages leaving
         self.errors = []
         self.cycle = 0
 
@@ -79,6 +81,7 @@ class SvcEnv:
         dut.i_int_disable.value = sum(self.int_disable[k] << (k - 1) for k in DOWN)
         dut.i_bridge_id.value = sum(value << (16 * b) for b, value in enumerate(self.bridge_ids))
         dut.i_msg_ready.value = self.ready
+        dut.i_local_ret.value = sum(self.local_ret.get(k, 0) << (k - 1) for k in DOWN)
 
     # -------------------------------------------------------------------------
     # One cycle, checked against the model; starts and ends at a falling edge
@@ -90,11 +93,19 @@ class SvcEnv:
         write = dict(no_write(), **(write or {}))
         if ready is not None:
             self.ready = ready
+
+        # A slot power message taken by the writer leaves its port a few
+        # cycles later, which the egress reports as a local return
+        self.local_ret = {port: 1 for when, port in self.returns if when == self.cycle}
+        self.returns = [(when, port) for when, port in self.returns if when > self.cycle]
         self.drive(full, write)
         await ReadOnly()
         self.compare()
+        taken = self.model.msg if (self.model.msg is not None and self.ready) else None
+        if taken is not None and taken[0] == "sspl":
+            self.returns.append((self.cycle + self.rng.randint(3, 12), taken[1]))
         self.model.clock(full, list(self.link_up), {n: dict(v) for n, v in self.slot_in.items()}, write,
-                         dict(self.int_disable), list(self.bridge_ids), self.ready)
+                         dict(self.int_disable), list(self.bridge_ids), self.ready, dict(self.local_ret))
         self.cycle += 1
         await FallingEdge(self.dut.i_clk)
 
@@ -251,7 +262,10 @@ async def test_slot_control(dut):
             assert int(dut.o_attn_ind.value) >> (2 * (k - 1)) & 3 == 0b10
             assert int(dut.o_power_ind.value) >> (2 * (k - 1)) & 3 == 0b01
     if not HOTPLUG:
-        assert int(dut.o_slot_ctl.value) == 0 and int(dut.o_attn_ind.value) == 0
+        # Without hot-plug the outputs hold Slot Control's reset values
+        assert int(dut.o_slot_ctl.value) == 0
+        assert int(dut.o_power_on.value) == 0b1111
+        assert int(dut.o_attn_ind.value) == 0xFF and int(dut.o_power_ind.value) == 0x55
     env.check()
 
 

@@ -63,6 +63,7 @@ class SvcModel:
         self.ctl = {k: CTL_RESET for k in DOWN}
         self.status = {k: 0 for k in DOWN}
         self.sspl_owed = {k: 0 for k in DOWN}
+        self.sspl_queued = {k: 0 for k in DOWN}
         self.wires = {k: [0] * WIRES for k in DOWN}
         self.sent = [0] * WIRES
         self.awaited = {k: 0 for k in DOWN}
@@ -88,13 +89,13 @@ class SvcModel:
         return int(any(bit(self.status[k], s) and bit(self.ctl[k], e) for s, e in ENABLE_OF.items()))
 
     def power_on(self, k: int) -> int:
-        return int(self.hotplug and not bit(self.ctl[k], PCC))
+        return int(not self.hotplug or not bit(self.ctl[k], PCC))
 
     def attn_ind(self, k: int) -> int:
-        return (self.ctl[k] >> AIC) & 3 if self.hotplug else 0
+        return (self.ctl[k] >> AIC) & 3 if self.hotplug else 0b11
 
     def power_ind(self, k: int) -> int:
-        return (self.ctl[k] >> PIC) & 3 if self.hotplug else 0
+        return (self.ctl[k] >> PIC) & 3 if self.hotplug else 0b01
 
     def msg_out(self) -> tuple[int, dict | None]:
         if self.msg is None:
@@ -131,8 +132,9 @@ class SvcModel:
     # One clock edge
     # -------------------------------------------------------------------------
     def clock(self, events: list[dict], link_up: list[int], slot_in: dict, slot_wr: dict,
-              int_disable: dict, bridge_ids: list[int], ready: int):
+              int_disable: dict, bridge_ids: list[int], ready: int, local_ret: dict | None = None):
         fire = self.msg is not None and ready
+        fired = self.msg if fire else None
         agg = self.aggregate(int_disable)
 
         # Requests and the choice
@@ -199,6 +201,13 @@ class SvcModel:
         if self.hotplug:
             self.clock_slots(link_up, slot_in, slot_wr, grant)
 
+            # One slot power message of a port in the store at most
+            for k in DOWN:
+                if fired is not None and fired[0] == "sspl" and fired[1] == k:
+                    self.sspl_queued[k] = 1
+                elif local_ret and local_ret.get(k):
+                    self.sspl_queued[k] = 0
+
         self.msg = new_msg
 
     def clock_slots(self, link_up, slot_in, slot_wr, grant):
@@ -206,7 +215,7 @@ class SvcModel:
         for k in DOWN:
             synced, prev = self.synced[k], self.prev[k]
             ctl_wr = bit(slot_wr["ctl_wr"], k - 1)
-            link_rise = link_up[k] and not self.link_prev[k]
+            link_rise = link_up[k] and not self.link_prev[k] and self.clocks >= 3
 
             # Pin edges count once the synchronizer and the previous sample
             # both hold a sample taken after the reset
@@ -222,7 +231,7 @@ class SvcModel:
                 events |= 1 << PDC
             if ctl_wr and slot_wr["be"] & 0b11:
                 events |= 1 << CC
-            if link_up[k] != self.link_prev[k]:
+            if settled and link_up[k] != self.link_prev[k]:
                 events |= 1 << DLLSC
             clear = (slot_wr["data"] & byte_mask & STATUS_W1C) if ctl_wr else 0
             self.status[k] = ((self.status[k] & ~clear) | events) & STATUS_W1C
@@ -230,7 +239,8 @@ class SvcModel:
             # Slot power owed, read before the write below changes Slot Control
             if not link_up[k]:
                 self.sspl_owed[k] = 0
-            elif (link_rise and not bit(self.ctl[k], ASPL_DIS)) or bit(slot_wr["cap_wr"], k - 1):
+            elif ((link_rise and not bit(self.ctl[k], ASPL_DIS)) or bit(slot_wr["cap_wr"], k - 1)) \
+                    and not self.sspl_queued[k]:
                 self.sspl_owed[k] = 1
             elif grant == REQ_PME + k:
                 self.sspl_owed[k] = 0
