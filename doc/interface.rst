@@ -1149,9 +1149,9 @@ for broadcasts that are well formed: a broadcast whose Length exceeds the
 Max_Payload_Size of the snapshot makes no extra copy and is dropped as
 malformed (section 6.3). The link states that choose the copies are those of
 the routing snapshot, taken when the header beat is transferred, also when the
-header then waits. A header waiting for the reserve has not been decoded, so
-it holds back no flush, and a port whose link falls during the wait still gets
-its copy, which its flush then drops. A broadcast
+header then waits. A port whose link falls while the header waits still gets
+its copy, which its flush then drops, and that flush cannot end before the
+broadcast has been admitted (section 5.2). A broadcast
 waiting for the reserve holds port 0 for as long as a port holding an earlier
 copy withholds posted credits. A broadcast received on ports 1 to 4 is
 unsupported, except a vendor-defined Type 1 message, which is discarded without
