@@ -10,6 +10,7 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType, CplStatus
 from cocotbext.pcie.core.utils import PcieId
 
 from .bridge_regs import BridgeRegs
+from .broadcast import PortServices
 from .flush import FlushModel
 from .tlp_fields import (
     CLS_P, CLS_NP, CLS_CPL, CLS_NAMES, HDR_MOD, DATA_MOD,
@@ -117,6 +118,7 @@ class SwitchModel:
         if self.flush is None:
             self.flush = FlushModel(self)
         self.flush.reset()
+        self.services = PortServices(self)
 
     def link_down(self, port):
         self.link[port] = False
@@ -125,6 +127,7 @@ class SwitchModel:
         self.unclassified[port] = []
         self.limits[port] = [None] * 3
         self.flush.link_down(port)
+        self.services.link_down(port)
 
     def link_up(self, port):
         self.bridges[port].link_up = True
@@ -190,7 +193,9 @@ class SwitchModel:
             outcome = self._route(port, hdr, tlp, seq, credit)
         finally:
             self.link = real
-        return self.flush.routed(port, outcome, real, unsure)
+        outcome = self.flush.routed(port, outcome, real, unsure)
+        self.services.routed(port, outcome, real, unsure)
+        return outcome
 
     def _log(self, port, tlp, outcome):
         self.history.append((port, outcome))
@@ -468,6 +473,9 @@ class SwitchModel:
         return self._unsupported(port, hdr, tlp, seq, credit, f"Type 1 to bus {hdr.bus:#x} below no bridge")
 
     def _route_message(self, port, hdr, tlp, seq, credit):
+        served = self.services.route_message(port, hdr, tlp, seq, credit)
+        if served is not None:
+            return served
         route = hdr.msg_route
         if route == MSG_RT_RC and port != UPSTREAM and hdr.msg_code in ERR_CODES and not hdr.has_data:
             return self._error_message(port, hdr, tlp, seq, credit)
@@ -488,6 +496,10 @@ class SwitchModel:
         if route == MSG_RT_LOCAL and hdr.msg_code == MSG_VENDOR_TYPE1:
             return self._drop(port, credit, "vendor_local", "vendor-defined Type 1 terminated")
         return self._drop(port, credit, "ur_posted", f"message route {route:03b} code {hdr.msg_code:#x} not served")
+
+    def intx_message(self, port, hdr, seq):
+        """Assert_INTx or Deassert_INTx received on port k, for the virtual wires of the hot-plug model."""
+        return None
 
     # -------------------------------------------------------------------------
     # Outcomes

@@ -241,14 +241,14 @@ def test_messages(switch):
     requester = tb.endpoint_id(1)
     assert routed(model, 1, tb.message(0b000, 0x30, requester)) == ("drop", None)
     assert routed(model, 1, tb.message(0b000, 0x7E, requester)) == ("forward", 0)
-    assert routed(model, 1, tb.message(0b000, 0x18, requester)) == ("drop", None)
+    assert routed(model, 1, tb.message(0b000, 0x18, requester)) == ("forward", 0)
     assert routed(model, 1, tb.message(0b100, 0x20, requester)) == ("drop", None)
     assert routed(model, 1, tb.message(0b100, 0x7F, requester)) == ("drop", None)
-    assert routed(model, 0, tb.message(0b011, 0x19, tb.RC_ID)) == ("drop", None)
+    assert routed(model, 0, tb.message(0b011, 0x19, tb.RC_ID)) == ("forward", 1)
     assert routed(model, 0, tb.message(0b010, 0x7F, tb.RC_ID, 7 << 56, b"\1" * 8)) == ("forward", 3)
     assert routed(model, 0, tb.message(0b001, 0x7E, tb.RC_ID, 0x8300_0000)) == ("forward", 4)
     assert model.counters["vendor_local"][1] == 1
-    assert model.counters["ur_posted"][1] == 2
+    assert model.counters["ur_posted"][1] == 0
 
 
 # -----------------------------------------------------------------------------
