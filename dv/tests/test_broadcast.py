@@ -1,0 +1,319 @@
+# =============================================================================
+# test_broadcast.py : broadcast of messages from the root complex
+# =============================================================================
+
+import random
+
+import cocotb
+
+from model import tlp_build as build
+from model.harness import check_credits, credit_report, expect_outcome, inject, settle
+from model.tlp_fields import MSG_RT_BCAST, MSG_VENDOR_TYPE0, MSG_VENDOR_TYPE1
+from tb.env import Env
+from tb.pcie import RawConfig
+from tb.starve import CreditHold
+from tb.stream import CLS_P
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+DOWN          = (1, 2, 3, 4)
+HOST          = 0x1000_0000
+ONE_POSTED    = {CLS_P: (1, 32)}                 # one header, room for 512 bytes
+SIZES         = (0, 4, 512)
+CELL_BYTES    = 32
+REPL_CELLS    = 51
+HOLD_CYCLES   = 3_000
+LINK_LIMIT    = 5_000
+DRAIN_LIMIT   = 60_000
+RANDOM_SEED   = 0xB0AD
+RANDOM_COUNT  = 400
+
+
+# -----------------------------------------------------------------------------
+# Bench and TLPs
+# -----------------------------------------------------------------------------
+async def bench(dut, partner=None, watchdog=400_000):
+    """Test topology with Max_Payload_Size 512 bytes, and the listed partner credits on the listed ports."""
+    env = Env(dut, watchdog=watchdog)
+    for port, init in (partner or {}).items():
+        env.ports[port].link.partner_init = {**env.ports[port].link.partner_init, **init}
+    await env.start()
+    await env.wait_link_up()
+    env.config = RawConfig(env)
+    for write in build.setup_writes():
+        env.send(0, write)
+    await env.drain(limit=40_000)
+    return env
+
+
+class Maker:
+    """Unique TLPs: a serial number goes into every tag, address and payload."""
+
+    def __init__(self):
+        self.serial = 0
+
+    def _next(self):
+        self.serial += 1
+        return self.serial
+
+    @staticmethod
+    def _payload(serial, size):
+        return bytes((serial * 29 + index * 7) & 0xFF for index in range(size))
+
+    def broadcast(self, size=0, code=MSG_VENDOR_TYPE0):
+        serial = self._next()
+        target = (0x1AB4 << 16) | (serial & 0xFFFF)           # vendor ID and vendor bytes
+        return build.message(MSG_RT_BCAST, code, build.RC_ID, target, self._payload(serial, size))
+
+    @staticmethod
+    def _address(dst, serial):
+        base = HOST if dst == 0 else build.DOWNSTREAM[dst]["mem"][0] + 0x1_0000
+        return base + 0x200 * (serial % 0x800)
+
+    @staticmethod
+    def _source(src):
+        return build.RC_ID if src == 0 else build.endpoint_id(src)
+
+    def write(self, src, dst, size=16):
+        serial = self._next()
+        return build.mem_write(self._address(dst, serial), self._payload(serial, size), self._source(src),
+                               tag=serial & 0xFF)
+
+    def read(self, src, dst, size=4):
+        serial = self._next()
+        return build.mem_read(self._address(dst, serial), size, self._source(src), tag=serial & 0xFF)
+
+
+def seen(env, port, data):
+    return sum(1 for item in env.received(port) if item.data == data)
+
+
+def check_copies(env, tlp, ports):
+    """Exactly one copy of a broadcast on each listed port and none elsewhere."""
+    counts = {port: seen(env, port, tlp) for port in DOWN}
+    wanted = {port: int(port in ports) for port in DOWN}
+    assert counts == wanted, f"copies per port {counts}, expected {wanted}"
+
+
+def cells(tlp):
+    return -(-len(tlp) // CELL_BYTES)
+
+
+async def hold_links(env, ports):
+    """Hold the listed downstream links down, and the others up."""
+    for port in DOWN:
+        env.ports[port].link.hold_down = port in ports
+    await env.wait_until(lambda: all(env.ports[port].up != (port in ports) for port in DOWN),
+                         LINK_LIMIT, f"links {sorted(set(DOWN) - set(ports))} up and the rest down")
+
+
+# -----------------------------------------------------------------------------
+# DR-02: a broadcast followed at once by traffic to every port
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_broadcast_then_requests(dut):
+    """Writes and reads right behind a broadcast never pass its copy, while each copy waits for credits."""
+    env = await bench(dut, partner={port: ONE_POSTED for port in DOWN})
+    make = Maker()
+
+    for round_number, size in enumerate((0, 4, 512, 64)):
+        # Spend the one posted header of every port, so each copy waits a credit loop
+        for port in DOWN:
+            env.send(0, make.write(0, port))
+        broadcast = make.broadcast(size, MSG_VENDOR_TYPE1 if round_number % 2 else MSG_VENDOR_TYPE0)
+        env.send(0, broadcast)
+        for port in DOWN:
+            env.send(0, make.read(0, port))
+            env.send(0, make.write(0, port, size=32))
+        await settle(env, limit=DRAIN_LIMIT)
+        check_copies(env, broadcast, DOWN)
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_broadcast_burst(dut):
+    """Broadcasts back to back, interleaved with traffic from port 0 and from below."""
+    env = await bench(dut)
+    env.set_backpressure(0.3)
+    make = Maker()
+    broadcasts = []
+    for index in range(12):
+        size = (0, 4, 64, 512)[index % 4]
+        code = MSG_VENDOR_TYPE1 if index % 3 == 0 else MSG_VENDOR_TYPE0
+        broadcast = make.broadcast(size, code)
+        broadcasts.append(broadcast)
+        env.send(0, broadcast)
+        if index % 2:
+            env.send(0, make.read(0, 1 + index % 4))
+            env.send(1 + (index + 1) % 4, make.write(1 + (index + 1) % 4, 0, size=64))
+    await settle(env, limit=DRAIN_LIMIT)
+    for broadcast in broadcasts:
+        check_copies(env, broadcast, DOWN)
+    check_credits(env)
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Vendor-defined broadcasts, every size
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_broadcast_vendor_sizes(dut):
+    """Vendor-defined Type 0 and Type 1 broadcasts with no data, 4 bytes and 512 bytes reach every port identical."""
+    env = await bench(dut)
+    make = Maker()
+    for code in (MSG_VENDOR_TYPE0, MSG_VENDOR_TYPE1):
+        for size in SIZES:
+            broadcast = make.broadcast(size, code)
+            outcome = await inject(env, 0, broadcast)
+            expect_outcome(outcome, "forward", "broadcast", what=f"broadcast code {code:#x} with {size} bytes")
+            await settle(env, limit=DRAIN_LIMIT)
+            check_copies(env, broadcast, DOWN)
+
+    # With a digest, which is copied unchanged
+    broadcast = build.set_digest(make.broadcast(4))
+    await inject(env, 0, broadcast)
+    await settle(env, limit=DRAIN_LIMIT)
+    check_copies(env, broadcast, DOWN)
+    check_credits(env)
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Links up and down
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_broadcast_links_up(dut):
+    """A broadcast reaches exactly the downstream ports whose link is up, for 0 to 4 of them."""
+    env = await bench(dut)
+    make = Maker()
+    chooser = random.Random(RANDOM_SEED)
+    for count in (4, 3, 2, 1, 0, 2, 4):
+        up = sorted(chooser.sample(DOWN, count))
+        await hold_links(env, [port for port in DOWN if port not in up])
+        await settle(env, limit=DRAIN_LIMIT)
+        for size in (0, 512):
+            broadcast = make.broadcast(size)
+            outcome = await inject(env, 0, broadcast)
+            if up:
+                expect_outcome(outcome, "forward", "broadcast", what=f"broadcast with ports {up} up")
+            else:
+                expect_outcome(outcome, "drop", "broadcast_none", what="broadcast with every link down")
+            env.send(0, make.write(0, up[0] if up else 1))
+            await settle(env, limit=DRAIN_LIMIT)
+            check_copies(env, broadcast, up)
+    await hold_links(env, [])
+    await settle(env, limit=DRAIN_LIMIT)
+    check_credits(env)
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Starved port and the replication reserve
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_broadcast_reserve_full(dut):
+    """Copies wait on a port starved of posted credits; once the reserve is full port 0 waits and loses nothing."""
+    starved = 2
+    env = await bench(dut, partner={starved: ONE_POSTED})
+    make = Maker()
+    hold = CreditHold(env, starved, CLS_P)
+    hold.start()
+
+    # The one posted header of the starved port is spent
+    filler = make.write(0, starved)
+    env.send(0, filler)
+    await env.wait_until(lambda: seen(env, starved, filler), LINK_LIMIT, "the filler write")
+
+    # Copies to ports 2 to 4 come from the reserve, 17 cells each, so the
+    # second broadcast cannot start while the first one's copy is stuck
+    first = make.broadcast(512)
+    second = make.broadcast(512)
+    assert 3 * cells(first) == REPL_CELLS
+    behind = [make.write(0, 3), make.read(0, 4), make.write(0, 1), make.write(0, starved)]
+    for tlp in [first, second] + behind:
+        env.send(0, tlp)
+
+    await env.cycles(HOLD_CYCLES)
+    check_copies(env, first, [1, 3, 4])
+    early = [port for port in DOWN if seen(env, port, second)]
+    assert not early, f"the second broadcast left on ports {early} while the reserve was full"
+    passed = [port for port in DOWN for tlp in behind if seen(env, port, tlp)]
+    assert not passed, f"TLPs behind a waiting broadcast left on ports {passed}"
+    env.log.info("held for %d cycles; port 0 credits %s", HOLD_CYCLES, credit_report(env, 0))
+
+    hold.release()
+    await settle(env, limit=DRAIN_LIMIT)
+    check_copies(env, first, DOWN)
+    check_copies(env, second, DOWN)
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_broadcast_starved_port(dut):
+    """Small broadcasts pile up on a starved port while the other ports keep receiving theirs."""
+    starved = 3
+    env = await bench(dut, partner={starved: ONE_POSTED})
+    make = Maker()
+    hold = CreditHold(env, starved, CLS_P)
+    hold.start()
+
+    others = [port for port in DOWN if port != starved]
+    broadcasts = [make.broadcast(0 if index % 2 else 4) for index in range(12)]
+    for index, broadcast in enumerate(broadcasts):
+        env.send(0, broadcast)
+        env.send(0, make.write(0, others[index % len(others)]))
+    await env.cycles(HOLD_CYCLES)
+    for broadcast in broadcasts:
+        assert all(seen(env, port, broadcast) == 1 for port in others), "a copy to a port with credits waited"
+    reached = sum(seen(env, starved, broadcast) for broadcast in broadcasts)
+    assert reached <= 1, f"{reached} copies reached port {starved} on one posted header"
+
+    hold.release()
+    await settle(env, limit=DRAIN_LIMIT)
+    for broadcast in broadcasts:
+        check_copies(env, broadcast, DOWN)
+    check_credits(env)
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Random traffic
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_broadcast_random(dut):
+    """Random writes, reads and peer traffic on every port with broadcasts mixed in, under backpressure."""
+    env = await bench(dut, watchdog=600_000)
+    chooser = random.Random(RANDOM_SEED)
+    env.set_backpressure(0.25)
+    env.set_pauses(0.1)
+    make = Maker()
+    broadcasts = []
+    for _ in range(RANDOM_COUNT):
+        pick = chooser.random()
+        if pick < 0.12:
+            size = chooser.choice((0, 4, 16, 128, 512))
+            broadcast = make.broadcast(size, chooser.choice((MSG_VENDOR_TYPE0, MSG_VENDOR_TYPE1)))
+            broadcasts.append(broadcast)
+            env.send(0, broadcast)
+        elif pick < 0.45:
+            env.send(0, make.write(0, chooser.choice(DOWN), size=chooser.choice((4, 32, 128, 256))))
+        elif pick < 0.6:
+            env.send(0, make.read(0, chooser.choice(DOWN)))
+        else:
+            src = chooser.choice(DOWN)
+            dst = chooser.choice([0, 0] + [port for port in DOWN if port != src])
+            if chooser.random() < 0.8:
+                env.send(src, make.write(src, dst, size=chooser.choice((4, 64, 256))))
+            else:
+                env.send(src, make.read(src, dst))
+        if chooser.random() < 0.2:
+            await env.cycles(chooser.randrange(1, 40))
+    await settle(env, limit=DRAIN_LIMIT * 2)
+    for broadcast in broadcasts:
+        check_copies(env, broadcast, DOWN)
+    env.log.info("random: %d broadcasts among %d TLPs", len(broadcasts), RANDOM_COUNT)
+    check_credits(env)
+    env.finish()

@@ -1,0 +1,329 @@
+# =============================================================================
+# test_pm_msgs.py : power management messages and unsupported message rows
+# =============================================================================
+
+import random
+
+import cocotb
+
+from model import tlp_build as build
+from model.broadcast import (
+    MSG_ASSERT_INTA, MSG_PM_ASPM_NAK, MSG_PME_TO_ACK, MSG_PME_TURN_OFF, MSG_SET_SLOT_PWR,
+)
+from model.bridge_regs import REG_DEV_CAP
+from model.errors import DEV_NONFATAL, DEV_UR, ERR_NONFATAL, REG_CNT_UNSUPP
+from model.harness import check_credits, expect_outcome, inject, settle
+from model.tlp_fields import (
+    MSG_PM_PME, MSG_RT_BCAST, MSG_RT_GATH, MSG_RT_LOCAL, MSG_RT_RC, MSG_VENDOR_TYPE0, MSG_VENDOR_TYPE1,
+)
+from test_err_report import check_messages, error_bench, read_register, set_reporting
+
+# -----------------------------------------------------------------------------
+# Settings
+# -----------------------------------------------------------------------------
+DOWN          = (1, 2, 3, 4)
+HOST          = 0x1000_0000
+ACK_LIMIT     = 5_000
+LINK_LIMIT    = 5_000
+ACK_QUIET     = 400                              # cycles in which no early PME_TO_Ack may show
+RANDOM_SEED   = 0x7E0F
+
+
+# -----------------------------------------------------------------------------
+# Messages
+# -----------------------------------------------------------------------------
+def turn_off():
+    return build.message(MSG_RT_BCAST, MSG_PME_TURN_OFF, build.RC_ID)
+
+
+def ack_from(port):
+    return build.message(MSG_RT_GATH, MSG_PME_TO_ACK, build.endpoint_id(port))
+
+
+def acks_sent(env):
+    """PME_TO_Ack messages transmitted on port 0 so far."""
+    return sum(1 for item in env.received(0)
+               if len(item.data) == 16 and item.data[0] == 0x35 and item.data[7] == MSG_PME_TO_ACK)
+
+
+def copies_seen(env, port):
+    return sum(1 for item in env.received(port) if item.data == turn_off())
+
+
+async def wait_copies(env, ports, before):
+    """Each listed port has received one more PME_Turn_Off than it had before."""
+    await env.wait_until(lambda: all(copies_seen(env, port) > before[port] for port in ports), ACK_LIMIT,
+                         f"PME_Turn_Off on ports {list(ports)}")
+
+
+def copy_counts(env):
+    return {port: copies_seen(env, port) for port in DOWN}
+
+
+async def send_ack(env, port):
+    outcome = await inject(env, port, ack_from(port))
+    expect_outcome(outcome, "drop", what=f"PME_TO_Ack from port {port}")
+    return outcome
+
+
+async def expect_no_ack(env, before, what):
+    await env.cycles(ACK_QUIET)
+    assert acks_sent(env) == before, f"PME_TO_Ack sent on port 0 {what}"
+
+
+async def expect_one_ack(env, before, what):
+    await env.wait_until(lambda: acks_sent(env) > before, ACK_LIMIT, f"PME_TO_Ack on port 0 {what}")
+    await env.cycles(ACK_QUIET)
+    assert acks_sent(env) == before + 1, f"{acks_sent(env) - before} PME_TO_Ack messages {what}"
+
+
+async def hold_links(env, ports):
+    for port in DOWN:
+        env.ports[port].link.hold_down = port in ports
+    await env.wait_until(lambda: all(env.ports[port].up != (port in ports) for port in DOWN),
+                         LINK_LIMIT, f"links {sorted(set(DOWN) - set(ports))} up and the rest down")
+
+
+# -----------------------------------------------------------------------------
+# PME_Turn_Off and PME_TO_Ack gathering
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_pm_turn_off_acks(dut):
+    """PME_Turn_Off reaches every port; acks in random order give one PME_TO_Ack only after the last."""
+    env = await error_bench(dut)
+    chooser = random.Random(RANDOM_SEED)
+    for round_number in range(3):
+        before = copy_counts(env)
+        acks = acks_sent(env)
+        await inject(env, 0, turn_off())
+        await wait_copies(env, DOWN, before)
+        order = list(DOWN)
+        chooser.shuffle(order)
+        for position, port in enumerate(order):
+            await env.cycles(chooser.randrange(1, 200))
+            await send_ack(env, port)
+            if position < len(order) - 1:
+                await expect_no_ack(env, acks, f"before the ack of port {order[-1]} (round {round_number})")
+        await expect_one_ack(env, acks, f"after the acks of ports {order}")
+    await settle(env)
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_pm_turn_off_link_down(dut):
+    """A link that falls in place of its ack ends the wait for that port."""
+    env = await error_bench(dut)
+    before = copy_counts(env)
+    acks = acks_sent(env)
+    await inject(env, 0, turn_off())
+    await wait_copies(env, DOWN, before)
+    for port in (1, 4):
+        await send_ack(env, port)
+    await expect_no_ack(env, acks, "with ports 2 and 3 awaited")
+    env.ports[3].link.drop(cycles=50)
+    await expect_no_ack(env, acks, "with port 2 awaited")
+    env.ports[2].link.drop(cycles=50)
+    await expect_one_ack(env, acks, "after the last awaited link fell")
+    await env.wait_link_up(limit=LINK_LIMIT)
+
+    # An ack from a port whose link came back is a stray one
+    await send_ack(env, 2)
+    await expect_no_ack(env, acks + 1, "for an ack after the gathering ended")
+    await settle(env)
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_pm_turn_off_no_port(dut):
+    """A PME_Turn_Off that no downstream port receives is answered at once."""
+    env = await error_bench(dut)
+    await hold_links(env, DOWN)
+    await settle(env)
+    acks = acks_sent(env)
+    outcome = await inject(env, 0, turn_off())
+    expect_outcome(outcome, "drop", "broadcast_none", what="PME_Turn_Off with every link down")
+    await expect_one_ack(env, acks, "for a PME_Turn_Off with every link down")
+
+    # With one port up only that port is awaited
+    await hold_links(env, (1, 2, 4))
+    await settle(env)
+    before = copy_counts(env)
+    acks = acks_sent(env)
+    await inject(env, 0, turn_off())
+    await wait_copies(env, (3,), before)
+    await expect_no_ack(env, acks, "before the ack of port 3")
+    await send_ack(env, 3)
+    await expect_one_ack(env, acks, "after the ack of the only port up")
+    await hold_links(env, ())
+    await settle(env)
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_pm_stray_ack(dut):
+    """PME_TO_Ack on a port that is not awaited is discarded without an error."""
+    env = await error_bench(dut)
+    for port in range(5):
+        await set_reporting(env, port, DEV_UR | DEV_NONFATAL)
+    acks = acks_sent(env)
+    for port in DOWN:
+        await send_ack(env, port)
+    await expect_no_ack(env, acks, "for acks with no PME_Turn_Off")
+
+    # A repeated ack during a gathering changes nothing
+    before = copy_counts(env)
+    await inject(env, 0, turn_off())
+    await wait_copies(env, DOWN, before)
+    for port in (2, 2, 1, 3, 1):
+        await send_ack(env, port)
+    await expect_no_ack(env, acks, "with port 4 awaited")
+    await send_ack(env, 4)
+    await expect_one_ack(env, acks, "after the ack of port 4")
+    for port in DOWN:
+        await read_register(env, port, REG_CNT_UNSUPP)
+    await settle(env)
+    check_messages(env)
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_pm_turn_off_twice(dut):
+    """A second PME_Turn_Off before the acks adds its ports, and one PME_TO_Ack answers both."""
+    env = await error_bench(dut)
+    before = copy_counts(env)
+    acks = acks_sent(env)
+    await inject(env, 0, turn_off())
+    await wait_copies(env, DOWN, before)
+    for port in (1, 2):
+        await send_ack(env, port)
+    await expect_no_ack(env, acks, "after two acks")
+
+    before = copy_counts(env)
+    await inject(env, 0, turn_off())
+    await wait_copies(env, DOWN, before)
+    for port in (3, 4, 2):
+        await send_ack(env, port)
+    await expect_no_ack(env, acks, "with port 1 awaited again")
+    await send_ack(env, 1)
+    await expect_one_ack(env, acks, "for two PME_Turn_Off messages")
+    await settle(env)
+    check_credits(env)
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# PM_PME, PM_Active_State_Nak and Set_Slot_Power_Limit
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_pm_pme_forwarded(dut):
+    """PM_PME from every downstream port reaches port 0 unchanged, behind the port's earlier writes."""
+    env = await error_bench(dut)
+    env.set_backpressure(0.3, ports=[0])
+    for round_number in range(3):
+        for port in DOWN:
+            requester = build.endpoint_id(port, function=round_number)
+            for index in range(2):
+                address = HOST + 0x1000 * port + 0x100 * index
+                env.send(port, build.mem_write(address, bytes(range(64)), requester, tag=index))
+            env.send(port, build.message(MSG_RT_RC, MSG_PM_PME, requester))
+        await settle(env)
+    pmes = [item for item in env.received(0) if item.data[0] == 0x30 and item.data[7] == MSG_PM_PME]
+    assert len(pmes) == 12, f"{len(pmes)} PM_PME messages reached port 0, 12 sent"
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_pm_aspm_nak_discarded(dut):
+    """PM_Active_State_Nak on port 0 is discarded without an error."""
+    env = await error_bench(dut)
+    await set_reporting(env, 0, DEV_UR | DEV_NONFATAL)
+    for _ in range(3):
+        outcome = await inject(env, 0, build.message(MSG_RT_LOCAL, MSG_PM_ASPM_NAK, build.RC_ID))
+        expect_outcome(outcome, "drop", "pm_discard", what="PM_Active_State_Nak on port 0")
+    await settle(env)
+    await read_register(env, 0, REG_CNT_UNSUPP)
+    check_messages(env)
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_pm_slot_power_captured(dut):
+    """Set_Slot_Power_Limit on port 0 sets Captured Slot Power Limit Value and Scale of the upstream bridge."""
+    env = await error_bench(dut)
+    await read_register(env, 0, REG_DEV_CAP)
+    for data in (bytes([0x19, 0x00, 0, 0]), bytes([0xA5, 0x03, 0x5A, 0xFF]), bytes([0xFF, 0xFE, 0, 0]),
+                 bytes([0x00, 0x01, 0, 0])):
+        outcome = await inject(env, 0, build.message(MSG_RT_LOCAL, MSG_SET_SLOT_PWR, build.RC_ID, data=data))
+        expect_outcome(outcome, "drop", "pm_discard", what=f"Set_Slot_Power_Limit {data.hex()}")
+        value = await read_register(env, 0, REG_DEV_CAP)
+        captured = (value >> 18) & 0xFF, (value >> 26) & 0x3
+        assert captured == env.model.services.captured_power(), \
+            f"54h reads {value:#010x} after Set_Slot_Power_Limit {data.hex()}"
+
+    # The downstream bridges capture nothing
+    for port in DOWN:
+        await read_register(env, port, REG_DEV_CAP)
+    await settle(env)
+    await read_register(env, 0, REG_CNT_UNSUPP)
+    check_credits(env)
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Rows that are unsupported
+# -----------------------------------------------------------------------------
+def unsupported_rows():
+    """(port, TLP, description) of every message the tables do not serve where it arrives."""
+    rows = []
+    for code in (MSG_ASSERT_INTA, MSG_ASSERT_INTA + 3, MSG_ASSERT_INTA + 4):
+        rows.append((0, build.message(MSG_RT_LOCAL, code, build.RC_ID), f"INTx code {code:#x} on port 0"))
+    rows.append((0, build.message(MSG_RT_GATH, MSG_PME_TO_ACK, build.RC_ID), "PME_TO_Ack on port 0"))
+    rows.append((0, build.message(MSG_RT_RC, MSG_PM_PME, build.RC_ID), "PM_PME on port 0"))
+    for port in DOWN:
+        requester = build.endpoint_id(port)
+        rows.append((port, build.message(MSG_RT_LOCAL, MSG_SET_SLOT_PWR, requester, data=bytes([0x19, 0, 0, 0])),
+                     f"Set_Slot_Power_Limit on port {port}"))
+        rows.append((port, build.message(MSG_RT_BCAST, MSG_PME_TURN_OFF, requester), f"PME_Turn_Off on port {port}"))
+        rows.append((port, build.message(MSG_RT_BCAST, MSG_VENDOR_TYPE0, requester, data=bytes(8)),
+                     f"vendor Type 0 broadcast on port {port}"))
+        rows.append((port, build.message(MSG_RT_LOCAL, MSG_PM_ASPM_NAK, requester),
+                     f"PM_Active_State_Nak on port {port}"))
+    return rows
+
+
+@cocotb.test()
+async def test_pm_unsupported_rows(dut):
+    """Messages received where the tables do not list them are counted and reported as unsupported."""
+    env = await error_bench(dut)
+    for port in range(5):
+        await set_reporting(env, port, DEV_UR | DEV_NONFATAL)
+    errors = env.model.errors
+    missing = []
+    for port, tlp, what in unsupported_rows():
+        sent = errors.sent(port, ERR_NONFATAL)
+        outcome = await inject(env, port, tlp)
+        expect_outcome(outcome, "drop", "ur_posted", what=what)
+        await env.cycles(300)
+        if errors.sent(port, ERR_NONFATAL) == sent:
+            missing.append(what)
+            expect = errors.outstanding.get((port, ERR_NONFATAL))
+            if expect in env.model.pending[0]:
+                env.model.pending[0].remove(expect)
+    assert not missing, "no ERR_NONFATAL for: " + ", ".join(missing)
+
+    # A vendor-defined Type 1 broadcast from below is discarded without an error
+    for port in DOWN:
+        outcome = await inject(env, port, build.message(MSG_RT_BCAST, MSG_VENDOR_TYPE1, build.endpoint_id(port)))
+        expect_outcome(outcome, "drop", "vendor_local", what=f"vendor Type 1 broadcast on port {port}")
+    await settle(env)
+    for port in range(5):
+        await read_register(env, port, REG_CNT_UNSUPP)
+    check_messages(env, exact=True)
+    check_credits(env)
+    env.finish()
