@@ -53,12 +53,12 @@ def is_intx(code):
 # -----------------------------------------------------------------------------
 # Port services part of the switch model
 # -----------------------------------------------------------------------------
-class PortServices:
+class BroadcastModel:
     """Broadcast from the root complex, PME_TO_Ack gathering and captured slot power.
 
-    SwitchModel hands every message to route_message first; a message this
-    part does not serve comes back as None and takes the ordinary message
-    rules. A broadcast becomes one expected copy per downstream port whose
+    SwitchModel hands over every message that its own rules do not serve, and
+    one that this part does not serve either comes back as None and is
+    unsupported. A broadcast becomes one expected copy per downstream port whose
     link is up in the TLP's snapshot. Every copy is a posted TLP of port 0
     with the broadcast's sequence number, so the scoreboard orders each one as
     a forwarded write, and only the first carries port 0's credits.
@@ -90,11 +90,12 @@ class PortServices:
                 return model._drop(port, credit, "vendor_local", "vendor-defined Type 1 broadcast from below")
             return model._drop(port, credit, "ur_posted", f"broadcast code {code:#04x} on a downstream port")
 
+        # The hot-plug model takes INTx messages from ports 1 to 4 first
+        # when its build has the virtual wires
         if route == MSG_RT_LOCAL and is_intx(code):
             if port == UPSTREAM:
                 return model._drop(port, credit, "ur_posted", f"INTx message {code:#04x} on port 0")
-            model.intx_message(port, hdr, seq)
-            return self._discard(credit, f"INTx message {code:#04x} taken by the virtual wires")
+            return self._discard(credit, f"INTx message {code:#04x} with no virtual wire")
 
         if route == MSG_RT_LOCAL and code == MSG_PM_ASPM_NAK:
             if port == UPSTREAM:

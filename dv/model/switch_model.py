@@ -10,7 +10,7 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType, CplStatus
 from cocotbext.pcie.core.utils import PcieId
 
 from .bridge_regs import BridgeRegs
-from .broadcast import PortServices
+from .broadcast import BroadcastModel
 from .flush import FlushModel
 from .tlp_fields import (
     CLS_P, CLS_NP, CLS_CPL, CLS_NAMES, HDR_MOD, DATA_MOD,
@@ -113,12 +113,12 @@ class SwitchModel:
         self.limits = [[None] * 3 for _ in range(NUM_PORTS)]
         self.nonposted = {}
         self.errors = ErrorModel(self)
+        self.broadcast = BroadcastModel(self)
         self.history = []
         self.counters = {reason: [0] * NUM_PORTS for reason in COUNTER_REASONS}
         if self.flush is None:
             self.flush = FlushModel(self)
         self.flush.reset()
-        self.services = PortServices(self)
 
     def link_down(self, port):
         self.link[port] = False
@@ -126,8 +126,8 @@ class SwitchModel:
         self.consumed[port] = [[0, 0] for _ in range(3)]
         self.unclassified[port] = []
         self.limits[port] = [None] * 3
+        self.broadcast.link_down(port)
         self.flush.link_down(port)
-        self.services.link_down(port)
 
     def link_up(self, port):
         self.bridges[port].link_up = True
@@ -194,7 +194,7 @@ class SwitchModel:
         finally:
             self.link = real
         outcome = self.flush.routed(port, outcome, real, unsure)
-        self.services.routed(port, outcome, real, unsure)
+        self.broadcast.routed(port, outcome, real, unsure)
         return outcome
 
     def _log(self, port, tlp, outcome):
@@ -473,9 +473,6 @@ class SwitchModel:
         return self._unsupported(port, hdr, tlp, seq, credit, f"Type 1 to bus {hdr.bus:#x} below no bridge")
 
     def _route_message(self, port, hdr, tlp, seq, credit):
-        served = self.services.route_message(port, hdr, tlp, seq, credit)
-        if served is not None:
-            return served
         route = hdr.msg_route
         if route == MSG_RT_RC and port != UPSTREAM and hdr.msg_code in ERR_CODES and not hdr.has_data:
             return self._error_message(port, hdr, tlp, seq, credit)
@@ -495,11 +492,10 @@ class SwitchModel:
             return self._drop(port, credit, "ur_posted", why)
         if route == MSG_RT_LOCAL and hdr.msg_code == MSG_VENDOR_TYPE1:
             return self._drop(port, credit, "vendor_local", "vendor-defined Type 1 terminated")
+        served = self.broadcast.route_message(port, hdr, tlp, seq, credit)
+        if served is not None:
+            return served
         return self._drop(port, credit, "ur_posted", f"message route {route:03b} code {hdr.msg_code:#x} not served")
-
-    def intx_message(self, port, hdr, seq):
-        """Assert_INTx or Deassert_INTx received on port k, for the virtual wires of the hot-plug model."""
-        return None
 
     # -------------------------------------------------------------------------
     # Outcomes

@@ -53,7 +53,7 @@ def test_copy_orders_later_read(switch):
 def test_gathering(switch):
     model, board = switch
     model.rx(0, turn_off())
-    assert model.services.awaited == {1, 2, 3, 4}
+    assert model.broadcast.awaited == {1, 2, 3, 4}
     model.rx(3, ack_from(3))
     model.rx(3, ack_from(3))
     model.link_down(1)
@@ -62,7 +62,7 @@ def test_gathering(switch):
     model.rx(4, ack_from(4))
     ack = model.pending[0][-1]
     assert ack.data == pme_to_ack(model._completer(0))
-    assert model.services.stray_acks == 1
+    assert model.broadcast.stray_acks == 1
 
 
 def test_no_port_answers_at_once(switch):
@@ -76,7 +76,7 @@ def test_no_port_answers_at_once(switch):
 def test_slot_power_captured(switch):
     model, _ = switch
     model.rx(0, tb.message(MSG_RT_LOCAL, MSG_SET_SLOT_PWR, tb.RC_ID, data=bytes([0xA5, 0x02, 0, 0])))
-    assert model.services.captured_power() == (0xA5, 2)
+    assert model.broadcast.captured_power() == (0xA5, 2)
     value, _ = model.bridges[0].read(0x54 >> 2)
     assert value >> 18 == 0xA5 | (2 << 8)
     outcome = model.rx(1, tb.message(MSG_RT_LOCAL, MSG_SET_SLOT_PWR, tb.endpoint_id(1), data=bytes(4)))

@@ -263,7 +263,7 @@ async def test_pm_slot_power_captured(dut):
         expect_outcome(outcome, "drop", "pm_discard", what=f"Set_Slot_Power_Limit {data.hex()}")
         value = await read_register(env, 0, REG_DEV_CAP)
         captured = (value >> 18) & 0xFF, (value >> 26) & 0x3
-        assert captured == env.model.services.captured_power(), \
+        assert captured == env.model.broadcast.captured_power(), \
             f"54h reads {value:#010x} after Set_Slot_Power_Limit {data.hex()}"
 
     # The downstream bridges capture nothing
