@@ -59,6 +59,17 @@ the bridges except the sticky counters, and ignores each port's received
 TLPs until its link has come up again. A link that comes up while credits of
 TLPs received on its previous link are still held fails the test.
 
+The model makes one expected copy of a broadcast from port 0 for each
+downstream port whose link is up in the TLP's snapshot. Each copy is a posted
+TLP of port 0 with the broadcast's place in port 0's arrival order, so the
+scoreboard orders it as a forwarded write, and port 0's credits come back
+with one of the copies only. The model keeps the set of ports awaiting a
+PME_TO_Ack and expects one PME_TO_Ack on port 0 when the set empties. It
+checks the fields the interface specification names for that message (Fmt,
+Type, TC, attributes, Length, Requester ID and code) and leaves the Tag and
+bytes 8 to 15 open, because the specification does not give them. Captured
+Slot Power Limit is kept in the upstream bridge's register model.
+
 Every simulation has a cycle watchdog, so a hang fails by cycle count. Seeds
 are fixed (``SEED``, default 1).
 
@@ -200,6 +211,28 @@ Module                   Contents
                          three heads queued. A random mix of odd data credits, 4-dword
                          headers and digests held for port 3 until every sender's window
                          and the shared pool are spent, then released
+``test_broadcast``       Vendor-defined broadcasts (Type 0 and Type 1) with no data, 4
+                         bytes, 512 bytes and a digest, copied unchanged to every port.
+                         A broadcast followed at once by writes and reads to every
+                         port, each copy waiting a credit loop for one posted header
+                         (DR-02). Twelve broadcasts back to back with traffic from port 0
+                         and from below under backpressure. 0 to 4 downstream links up.
+                         Port 2's posted credits held until the reserve is full: the
+                         next broadcast and every later TLP of port 0 wait 3,000 cycles,
+                         then leave in order. Small broadcasts piling up on a starved
+                         port while the other ports get theirs. 400 random TLPs on every
+                         port with broadcasts mixed in, backpressure and pauses
+``test_pm_msgs``         PME_Turn_Off with acks in random order, one PME_TO_Ack only after
+                         the last. A link-down in place of an ack. No port up, and one
+                         port up. Stray and repeated acks discarded without an error. A
+                         second PME_Turn_Off before the acks, answered once. PM_PME from
+                         every port behind its earlier writes. PM_Active_State_Nak on
+                         port 0 discarded. Set_Slot_Power_Limit captured in 54h of the
+                         upstream bridge. INTx, PME_TO_Ack and PM_PME on port 0,
+                         Set_Slot_Power_Limit, PME_Turn_Off, broadcasts and
+                         PM_Active_State_Nak on ports 1 to 4 counted in 10Ch and
+                         reported with ERR_NONFATAL, and a vendor-defined Type 1
+                         broadcast from below discarded without an error
 ======================== ===============================================================
 
 4. Targets
@@ -279,12 +312,21 @@ latencies), not by the switch's capacity.
 ==================
 
 Each finding of the design review record has the test or run named there.
-Two findings of the first review also have top-level tests, as the following
+Three findings of the first review also have top-level tests, as the following
 table shows.
 
 ===== =========================================== ==============================================
 ID    Test                                        Stimulus and check
 ===== =========================================== ==============================================
+DR-02 ``test_broadcast_then_requests``,           A broadcast of 0, 4, 64 and 512 bytes behind a
+      ``test_broadcast_reserve_full``             write that spends each port's one posted
+                                                  header, followed at once by a read and a write
+                                                  to every port. No copy is passed. With port
+                                                  2's copy of a 512-byte broadcast stuck, the
+                                                  reserve lacks room for the next one, which
+                                                  waits at port 0 with every later TLP for
+                                                  3,000 cycles, and all leave in order after
+                                                  the release
 DR-03 ``test_dr03_back_to_back_one_list``,        A read, completion or write enqueued to a list
       ``test_cex01_bypass_at_dequeue``            of port 3 from 4 cycles before to 5 after the
                                                   launch of the head ahead of it, with one to
@@ -425,8 +467,4 @@ equivalent.
 7. Planned Tests
 ================
 
-The following tests belong to parts that are not built yet, and are planned
-as listed.
-
-* Broadcast messages followed by posted and non-posted TLPs to every port
-  (DR-02).
+No test is planned beyond those of section 3.
