@@ -7,7 +7,9 @@ import random
 import cocotb
 
 from model import tlp_build as build
-from model.harness import check_credits, credit_report, expect_outcome, inject, settle
+from model.harness import check_credits, credit_report, expect_outcome, inject, read_limits, settle
+from model.switch_model import INIT_CREDITS
+from model.tlp_fields import DATA_MOD, HDR_MOD
 from model.tlp_fields import MSG_RT_BCAST, MSG_VENDOR_TYPE0, MSG_VENDOR_TYPE1
 from tb.env import Env
 from tb.pcie import RawConfig
@@ -96,6 +98,20 @@ def check_copies(env, tlp, ports):
     assert counts == wanted, f"copies per port {counts}, expected {wanted}"
 
 
+def check_returns(env):
+    """Every credit check, and port 0's posted window exactly its initial one.
+
+    Port 0 never grows, so a broadcast whose credits came back once per copy
+    would show as a larger window here.
+    """
+    check_credits(env)
+    limit = read_limits(env, 0)[CLS_P]
+    used = env.model.consumed[0][CLS_P]
+    window = ((limit[0] - used[0]) % HDR_MOD, (limit[1] - used[1]) % DATA_MOD)
+    assert window == INIT_CREDITS[0][CLS_P], \
+        f"port 0 posted window {window}, expected {INIT_CREDITS[0][CLS_P]}"
+
+
 def cells(tlp):
     return -(-len(tlp) // CELL_BYTES)
 
@@ -128,7 +144,7 @@ async def test_broadcast_then_requests(dut):
             env.send(0, make.write(0, port, size=32))
         await settle(env, limit=DRAIN_LIMIT)
         check_copies(env, broadcast, DOWN)
-    check_credits(env)
+    check_returns(env)
     env.finish()
 
 
@@ -151,7 +167,7 @@ async def test_broadcast_burst(dut):
     await settle(env, limit=DRAIN_LIMIT)
     for broadcast in broadcasts:
         check_copies(env, broadcast, DOWN)
-    check_credits(env)
+    check_returns(env)
     env.finish()
 
 
@@ -176,7 +192,7 @@ async def test_broadcast_vendor_sizes(dut):
     await inject(env, 0, broadcast)
     await settle(env, limit=DRAIN_LIMIT)
     check_copies(env, broadcast, DOWN)
-    check_credits(env)
+    check_returns(env)
     env.finish()
 
 
@@ -205,7 +221,7 @@ async def test_broadcast_links_up(dut):
             check_copies(env, broadcast, up)
     await hold_links(env, [])
     await settle(env, limit=DRAIN_LIMIT)
-    check_credits(env)
+    check_returns(env)
     env.finish()
 
 
@@ -247,7 +263,7 @@ async def test_broadcast_reserve_full(dut):
     await settle(env, limit=DRAIN_LIMIT)
     check_copies(env, first, DOWN)
     check_copies(env, second, DOWN)
-    check_credits(env)
+    check_returns(env)
     env.finish()
 
 
@@ -275,7 +291,7 @@ async def test_broadcast_starved_port(dut):
     await settle(env, limit=DRAIN_LIMIT)
     for broadcast in broadcasts:
         check_copies(env, broadcast, DOWN)
-    check_credits(env)
+    check_returns(env)
     env.finish()
 
 
@@ -315,5 +331,5 @@ async def test_broadcast_random(dut):
     for broadcast in broadcasts:
         check_copies(env, broadcast, DOWN)
     env.log.info("random: %d broadcasts among %d TLPs", len(broadcasts), RANDOM_COUNT)
-    check_credits(env)
+    check_returns(env)
     env.finish()
