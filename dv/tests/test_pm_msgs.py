@@ -245,8 +245,8 @@ async def test_pm_aspm_nak_discarded(dut):
     for _ in range(3):
         outcome = await inject(env, 0, build.message(MSG_RT_LOCAL, MSG_PM_ASPM_NAK, build.RC_ID))
         expect_outcome(outcome, "drop", "pm_discard", what="PM_Active_State_Nak on port 0")
-    await settle(env)
     await read_register(env, 0, REG_CNT_UNSUPP)
+    await settle(env)
     check_messages(env)
     check_credits(env)
     env.finish()
@@ -269,8 +269,8 @@ async def test_pm_slot_power_captured(dut):
     # The downstream bridges capture nothing
     for port in DOWN:
         await read_register(env, port, REG_DEV_CAP)
-    await settle(env)
     await read_register(env, 0, REG_CNT_UNSUPP)
+    await settle(env)
     check_credits(env)
     env.finish()
 
@@ -324,6 +324,7 @@ async def test_pm_unsupported_rows(dut):
     await settle(env)
     for port in range(5):
         await read_register(env, port, REG_CNT_UNSUPP)
+    await settle(env)
     check_messages(env, exact=True)
     check_credits(env)
     env.finish()
