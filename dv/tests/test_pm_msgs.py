@@ -328,3 +328,40 @@ async def test_pm_unsupported_rows(dut):
     check_messages(env, exact=True)
     check_credits(env)
     env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Upstream link-down
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_pm_upstream_link_down(dut):
+    """The core reset after an upstream link-down ends a gathering without a PME_TO_Ack and clears 54h."""
+    env = await error_bench(dut)
+    power = build.message(MSG_RT_LOCAL, MSG_SET_SLOT_PWR, build.RC_ID, data=bytes([0x3C, 0x01, 0, 0]))
+    await inject(env, 0, power)
+    await read_register(env, 0, REG_DEV_CAP)
+    before = copy_counts(env)
+    await inject(env, 0, turn_off())
+    await wait_copies(env, DOWN, before)
+    await send_ack(env, 1)
+    await settle(env)
+    acks = acks_sent(env)
+
+    link = env.ports[0].link
+    link.hold_down = True
+    await env.wait_until(lambda: not any(agent.up for agent in env.ports), LINK_LIMIT, "every link down")
+    await env.cycles(40)
+    link.hold_down = False
+    await env.wait_link_up(limit=LINK_LIMIT)
+    for write in build.setup_writes():
+        env.send(0, write)
+    await settle(env)
+
+    for port in (2, 3, 4):
+        await send_ack(env, port)
+    await expect_no_ack(env, acks, "after the core reset ended the gathering")
+    value = await read_register(env, 0, REG_DEV_CAP)
+    assert (value >> 18) & 0x3FF == 0, f"54h reads {value:#010x} after the core reset"
+    await settle(env)
+    check_credits(env)
+    env.finish()
