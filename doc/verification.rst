@@ -232,7 +232,9 @@ Module                   Contents
                          Set_Slot_Power_Limit, PME_Turn_Off, broadcasts and
                          PM_Active_State_Nak on ports 1 to 4 counted in 10Ch and
                          reported with ERR_NONFATAL, and a vendor-defined Type 1
-                         broadcast from below discarded without an error
+                         broadcast from below discarded without an error. An upstream
+                         link-down during a gathering: no PME_TO_Ack for the later
+                         acks, and 54h back at 0
 ======================== ===============================================================
 
 4. Targets
