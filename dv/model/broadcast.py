@@ -58,8 +58,11 @@ class BroadcastModel:
 
     SwitchModel hands over every message that its own rules do not serve, and
     one that this part does not serve either comes back as None and is
-    unsupported. A broadcast becomes one expected copy per downstream port whose
-    link is up in the TLP's snapshot. Every copy is a posted TLP of port 0
+    unsupported. A broadcast becomes one expected copy per downstream port
+    whose link is up when the broadcast is admitted. The model admits it when
+    its last beat is taken, which is a few cycles early, and a broadcast that
+    waits for the reserve is admitted later still, so tests change no link
+    while a broadcast is on its way. Every copy is a posted TLP of port 0
     with the broadcast's sequence number, so the scoreboard orders each one as
     a forwarded write, and only the first carries port 0's credits.
     """
@@ -132,7 +135,7 @@ class BroadcastModel:
     # -------------------------------------------------------------------------
     def _broadcast(self, port, hdr, tlp, seq, credit):
         model = self.model
-        ports = [k for k in DOWNSTREAM if model.link[k]]
+        ports = [k for k in DOWNSTREAM if model.bridges[k].link_up]
         self.broadcasts += 1
         self.turn_off = ports if hdr.msg_code == MSG_PME_TURN_OFF else None
         if not ports:
@@ -151,9 +154,9 @@ class BroadcastModel:
         return outcome
 
     def routed(self, port, outcome, real, unsure):
-        """After the snapshot: flush the later copies whose link fell since, and start the gathering.
+        """After the decision: date the copies for the flush model, and start the gathering.
 
-        The flush model has already seen the first copy as the outcome's TLP.
+        A mark is set only on a port whose link is up.
         """
         copies = getattr(outcome, "copies", None)
         if copies is None:
@@ -161,8 +164,6 @@ class BroadcastModel:
         flush = self.model.flush
         for expect in copies[1:]:
             expect.header = flush.header_cycle[port] if flush.clock is not None else None
-            if not real[expect.egress]:
-                flush._flush_one(expect.egress, expect, unsure=expect.egress in unsure)
 
         if self.turn_off is not None:
             self.awaited |= {k for k in self.turn_off if real[k]}

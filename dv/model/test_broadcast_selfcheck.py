@@ -33,7 +33,7 @@ def ack_from(port):
 
 def test_copies_per_link(switch):
     model, board = switch
-    model.link[2] = False
+    model.link_down(2)
     vendor = tb.message(MSG_RT_BCAST, MSG_VENDOR_TYPE0, tb.RC_ID, data=bytes(range(64)))
     outcome = model.rx(0, vendor)
     assert [copy.egress for copy in outcome.copies] == [1, 3, 4]
@@ -68,7 +68,7 @@ def test_gathering(switch):
 def test_no_port_answers_at_once(switch):
     model, _ = switch
     for port in range(1, 5):
-        model.link[port] = False
+        model.link_down(port)
     outcome = model.rx(0, turn_off())
     assert outcome.action == "drop" and len(model.pending[0]) == 1
 

@@ -197,6 +197,50 @@ async def test_broadcast_vendor_sizes(dut):
 
 
 # -----------------------------------------------------------------------------
+# Malformed broadcasts
+# -----------------------------------------------------------------------------
+DEV_CONTROL_256 = (build.DEV_CONTROL_512 & ~(0x7 << 5)) | (0b001 << 5)
+REG_CNT_MALFORMED = 0x108 >> 2
+
+
+@cocotb.test()
+async def test_broadcast_malformed(dut):
+    """A broadcast above port 0's Max_Payload_Size or with a wrong Length makes no copy and is counted."""
+    env = await bench(dut)
+    make = Maker()
+    setting = build.cfg_write(build.UP_BUS, 0, 0, build.DEV_CONTROL_REG, DEV_CONTROL_256, type1=False, tag=0x21)
+    await inject(env, 0, setting)
+    await settle(env, limit=DRAIN_LIMIT)
+
+    bad = [make.broadcast(512), make.broadcast(260), build.set_length(make.broadcast(64), 8)]
+    good = [make.broadcast(256), make.broadcast(4)]
+    for tlp in (bad[0], good[0], bad[1], bad[2], good[1]):
+        outcome = await inject(env, 0, tlp)
+        wanted = ("drop", "malformed") if tlp in bad else ("forward", "broadcast")
+        expect_outcome(outcome, *wanted, what=f"broadcast of {len(tlp)} bytes")
+    env.send(0, make.write(0, 2))
+    await settle(env, limit=DRAIN_LIMIT)
+    for tlp in bad:
+        check_copies(env, tlp, [])
+    for tlp in good:
+        check_copies(env, tlp, DOWN)
+
+    read = build.cfg_read(build.UP_BUS, 0, 0, REG_CNT_MALFORMED, type1=False, tag=0x22)
+    await inject(env, 0, read)
+    setting = build.cfg_write(build.UP_BUS, 0, 0, build.DEV_CONTROL_REG, build.DEV_CONTROL_512, type1=False,
+                              tag=0x23)
+    await inject(env, 0, setting)
+    broadcast = make.broadcast(512)
+    await inject(env, 0, broadcast)
+    await settle(env, limit=DRAIN_LIMIT)
+    check_copies(env, broadcast, DOWN)
+    assert env.model.counters["malformed"][0] == len(bad), \
+        f"model counted {env.model.counters['malformed'][0]} malformed TLPs on port 0"
+    check_returns(env)
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
 # Links up and down
 # -----------------------------------------------------------------------------
 @cocotb.test()
