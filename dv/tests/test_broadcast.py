@@ -339,6 +339,55 @@ async def test_broadcast_starved_port(dut):
     env.finish()
 
 
+def abandon(hold):
+    """End a credit hold without delivering its updates, whose link has gone."""
+    hold.active = False
+    hold.held = []
+    del hold.link.schedule_pfc
+
+
+@cocotb.test()
+async def test_broadcast_flushed_copies(dut):
+    """Copies stuck on a starved port are flushed and counted when its link falls, and the reserve comes back."""
+    starved = 3
+    env = await bench(dut, partner={starved: ONE_POSTED})
+    make = Maker()
+    hold = CreditHold(env, starved, CLS_P)
+    hold.start()
+    filler = make.write(0, starved)
+    env.send(0, filler)
+    await env.wait_until(lambda: seen(env, starved, filler), LINK_LIMIT, "the filler write")
+
+    stuck = [make.broadcast(size) for size in (0, 64, 4)]
+    for broadcast in stuck:
+        env.send(0, broadcast)
+    await env.cycles(1_000)
+    for broadcast in stuck:
+        check_copies(env, broadcast, [1, 2, 4])
+
+    # The copies still queued for port 3 are dropped by its flush
+    link = env.ports[starved].link
+    link.drop(cycles=50)
+    await env.wait_until(lambda: not link.up, LINK_LIMIT, f"port {starved} link down")
+    abandon(hold)
+    await env.wait_link_up(limit=LINK_LIMIT)
+    await settle(env, limit=DRAIN_LIMIT)
+    assert env.model.counters["flush_drop"][starved] == len(stuck), \
+        f"model flushed {env.model.counters['flush_drop'][starved]} copies, {len(stuck)} were queued"
+    read = build.cfg_read(build.INTERNAL_BUS, starved - 1, 0, 0x110 >> 2, tag=0x31)
+    await inject(env, 0, read)
+
+    # Every reserve cell is free again, or a 512-byte broadcast would wait for ever
+    after = [make.broadcast(512) for _ in range(3)]
+    for broadcast in after:
+        env.send(0, broadcast)
+    await settle(env, limit=DRAIN_LIMIT)
+    for broadcast in after:
+        check_copies(env, broadcast, DOWN)
+    check_returns(env)
+    env.finish()
+
+
 # -----------------------------------------------------------------------------
 # Random traffic
 # -----------------------------------------------------------------------------

@@ -27,6 +27,7 @@ ACK_LIMIT     = 5_000
 LINK_LIMIT    = 5_000
 ACK_QUIET     = 400                              # cycles in which no early PME_TO_Ack may show
 RANDOM_SEED   = 0x7E0F
+BACK_TO_BACK  = 3
 
 
 # -----------------------------------------------------------------------------
@@ -145,6 +146,17 @@ async def test_pm_turn_off_no_port(dut):
     outcome = await inject(env, 0, turn_off())
     expect_outcome(outcome, "drop", "broadcast_none", what="PME_Turn_Off with every link down")
     await expect_one_ack(env, acks, "for a PME_Turn_Off with every link down")
+
+    # Back to back while port 0 holds its egress: each one is answered by its own PME_TO_Ack
+    acks = acks_sent(env)
+    env.set_backpressure(1.0, ports=[0])
+    for _ in range(BACK_TO_BACK):
+        env.send(0, turn_off())
+    await env.cycles(ACK_QUIET)
+    env.set_backpressure(0.0, ports=[0])
+    await settle(env)
+    assert acks_sent(env) == acks + BACK_TO_BACK, \
+        f"{acks_sent(env) - acks} PME_TO_Ack messages for {BACK_TO_BACK} PME_Turn_Off with every link down"
 
     # With one port up only that port is awaited
     await hold_links(env, (1, 2, 4))
