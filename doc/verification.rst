@@ -60,7 +60,10 @@ TLPs until its link has come up again. A link that comes up while credits of
 TLPs received on its previous link are still held fails the test.
 
 The model makes one expected copy of a broadcast from port 0 for each
-downstream port whose link is up in the TLP's snapshot. Each copy is a posted
+downstream port whose link is up when the broadcast's last beat is taken. The
+core admits it a few cycles later, or later still when it waits for the
+replication reserve, so tests change no link while a broadcast is on its
+way. Each copy is a posted
 TLP of port 0 with the broadcast's place in port 0's arrival order, so the
 scoreboard orders it as a forwarded write, and port 0's credits come back
 with one of the copies only. The model keeps the set of ports awaiting a
@@ -220,11 +223,16 @@ Module                   Contents
                          Port 2's posted credits held until the reserve is full: the
                          next broadcast and every later TLP of port 0 wait 3,000 cycles,
                          then leave in order. Small broadcasts piling up on a starved
-                         port while the other ports get theirs. 400 random TLPs on every
-                         port with broadcasts mixed in, backpressure and pauses
+                         port while the other ports get theirs, then flushed and
+                         counted in 110h when its link falls, after which three
+                         512-byte broadcasts pass, so no reserve cell was lost.
+                         Broadcasts above port 0's Max_Payload_Size or with a wrong
+                         Length dropped as malformed with no copy. 400 random TLPs on
+                         every port with broadcasts mixed in, backpressure and pauses
 ``test_pm_msgs``         PME_Turn_Off with acks in random order, one PME_TO_Ack only after
-                         the last. A link-down in place of an ack. No port up, and one
-                         port up. Stray and repeated acks discarded without an error. A
+                         the last. A link-down in place of an ack. No port up, three
+                         back to back with port 0's egress held (three PME_TO_Ack), and
+                         one port up. Stray and repeated acks discarded without an error. A
                          second PME_Turn_Off before the acks, answered once. PM_PME from
                          every port behind its earlier writes. PM_Active_State_Nak on
                          port 0 discarded. Set_Slot_Power_Limit captured in 54h of the
