@@ -240,6 +240,24 @@ async def test_broadcast_malformed(dut):
     env.finish()
 
 
+@cocotb.test()
+async def test_broadcast_poisoned(dut):
+    """A poisoned broadcast is copied unchanged and sets Detected Parity Error of the upstream bridge."""
+    env = await bench(dut)
+    make = Maker()
+    poisoned = bytearray(make.broadcast(64))
+    poisoned[2] |= 0x40
+    poisoned = bytes(poisoned)
+    outcome = await inject(env, 0, poisoned)
+    expect_outcome(outcome, "forward", "broadcast", what="poisoned broadcast")
+    await settle(env, limit=DRAIN_LIMIT)
+    check_copies(env, poisoned, DOWN)
+    await inject(env, 0, build.cfg_read(build.UP_BUS, 0, 0, 0x01, type1=False, tag=0x24))
+    await settle(env, limit=DRAIN_LIMIT)
+    check_returns(env)
+    env.finish()
+
+
 # -----------------------------------------------------------------------------
 # Links up and down
 # -----------------------------------------------------------------------------
@@ -307,6 +325,41 @@ async def test_broadcast_reserve_full(dut):
     await settle(env, limit=DRAIN_LIMIT)
     check_copies(env, first, DOWN)
     check_copies(env, second, DOWN)
+    check_returns(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_broadcast_reserve_two_ports(dut):
+    """With two ports up each 512-byte broadcast takes one reserve copy, so three stuck copies fill the reserve."""
+    starved = 2
+    env = await bench(dut, partner={starved: ONE_POSTED})
+    make = Maker()
+    await hold_links(env, (3, 4))
+    await settle(env, limit=DRAIN_LIMIT)
+    hold = CreditHold(env, starved, CLS_P)
+    hold.start()
+    filler = make.write(0, starved)
+    env.send(0, filler)
+    await env.wait_until(lambda: seen(env, starved, filler), LINK_LIMIT, "the filler write")
+
+    stuck = [make.broadcast(512) for _ in range(REPL_CELLS // cells(make.broadcast(512)))]
+    waiting = make.broadcast(512)
+    behind = make.write(0, 1)
+    for tlp in stuck + [waiting, behind]:
+        env.send(0, tlp)
+    await env.cycles(HOLD_CYCLES)
+    for broadcast in stuck:
+        assert seen(env, 1, broadcast) == 1, "a copy to port 1 waited while the reserve had room"
+    assert not seen(env, 1, waiting), "a broadcast left port 0 with the reserve full"
+    assert not seen(env, 1, behind), "a write passed a broadcast waiting for the reserve"
+
+    hold.release()
+    await settle(env, limit=DRAIN_LIMIT)
+    for broadcast in stuck + [waiting]:
+        check_copies(env, broadcast, [1, starved])
+    await hold_links(env, ())
+    await settle(env, limit=DRAIN_LIMIT)
     check_returns(env)
     env.finish()
 

@@ -16,6 +16,7 @@ from model.harness import check_credits, expect_outcome, inject, settle
 from model.tlp_fields import (
     MSG_PM_PME, MSG_RT_BCAST, MSG_RT_GATH, MSG_RT_LOCAL, MSG_RT_RC, MSG_VENDOR_TYPE0, MSG_VENDOR_TYPE1,
 )
+from tb.starve import tap_tx
 from test_err_report import check_messages, error_bench, read_register, set_reporting
 
 # -----------------------------------------------------------------------------
@@ -28,6 +29,7 @@ LINK_LIMIT    = 5_000
 ACK_QUIET     = 400                              # cycles in which no early PME_TO_Ack may show
 RANDOM_SEED   = 0x7E0F
 BACK_TO_BACK  = 3
+RANDOM_STEPS  = 400
 
 
 # -----------------------------------------------------------------------------
@@ -375,5 +377,76 @@ async def test_pm_upstream_link_down(dut):
     value = await read_register(env, 0, REG_DEV_CAP)
     assert (value >> 18) & 0x3FF == 0, f"54h reads {value:#010x} after the core reset"
     await settle(env)
+    check_credits(env)
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Gatherings among random traffic
+# -----------------------------------------------------------------------------
+async def ack_later(env, port, delay):
+    await env.cycles(delay)
+    env.send(port, ack_from(port))
+
+
+def start_responders(env, chooser):
+    """Each endpoint answers every PME_Turn_Off it receives with a PME_TO_Ack after a random delay."""
+    def listener_for(port):
+        def listener(data):
+            if bytes(data) == turn_off():
+                cocotb.start_soon(ack_later(env, port, chooser.randrange(1, 300)))
+        return listener
+    for port in DOWN:
+        tap_tx(env, port, listener_for(port))
+
+
+def gathering_idle(env, offer):
+    """The last PME_Turn_Off was taken, no port is awaited and its PME_TO_Ack has left."""
+    if offer is not None and offer.accepted < 0:
+        return False
+    if env.model.broadcast.awaited:
+        return False
+    return not any(expect.kind == "pme_ack" for expect in env.model.pending[0])
+
+
+@cocotb.test()
+async def test_pm_turn_off_random_traffic(dut):
+    """PME_Turn_Off gatherings answered by every endpoint among random writes, reads and broadcasts."""
+    env = await error_bench(dut, watchdog=600_000)
+    chooser = random.Random(RANDOM_SEED)
+    start_responders(env, chooser)
+    env.set_backpressure(0.25)
+    acks = acks_sent(env)
+    offer = None
+    turn_offs = 0
+    for step in range(RANDOM_STEPS):
+        pick = chooser.random()
+        if step % 40 == 20 and gathering_idle(env, offer):
+            offer = env.send(0, turn_off())
+            turn_offs += 1
+        elif pick < 0.3:
+            port = chooser.choice(DOWN)
+            address = build.DOWNSTREAM[port]["mem"][0] + 0x200 * chooser.randrange(0x800)
+            env.send(0, build.mem_write(address, bytes(chooser.choice((4, 64, 256))), tag=step & 0xFF))
+        elif pick < 0.4:
+            target = (0x1AB4 << 16) | step
+            data = bytes(chooser.choice((0, 4, 128)))
+            env.send(0, build.message(MSG_RT_BCAST, MSG_VENDOR_TYPE0, build.RC_ID, target, data))
+        elif pick < 0.5:
+            port = chooser.choice(DOWN)
+            address = build.DOWNSTREAM[port]["mem"][0] + 0x200 * chooser.randrange(0x800)
+            env.send(0, build.mem_read(address, 4, tag=step & 0xFF))
+        else:
+            port = chooser.choice(DOWN)
+            address = HOST + 0x200 * chooser.randrange(0x800)
+            env.send(port, build.mem_write(address, bytes(64), build.endpoint_id(port), tag=step & 0xFF))
+        if chooser.random() < 0.3:
+            await env.cycles(chooser.randrange(1, 60))
+    await env.wait_until(lambda: gathering_idle(env, offer), ACK_LIMIT * 4, "the last gathering")
+    await settle(env, limit=60_000)
+    assert turn_offs >= 3, f"only {turn_offs} gatherings started"
+    assert acks_sent(env) == acks + turn_offs, \
+        f"{acks_sent(env) - acks} PME_TO_Ack messages for {turn_offs} PME_Turn_Off"
+    env.log.info("random: %d gatherings among %d TLPs", turn_offs, RANDOM_STEPS)
     check_credits(env)
     env.finish()
