@@ -441,6 +441,60 @@ async def test_broadcast_flushed_copies(dut):
     env.finish()
 
 
+@cocotb.test()
+async def test_broadcast_copy_cut(dut):
+    """A copy cut by link-down in mid-transmission is dropped and counted, on the first copy's port and another."""
+    env = await bench(dut)
+    make = Maker()
+    for port in (1, 3):
+        sink = env.ports[port].sink
+        sink.backpressure = 0.9
+        broadcast = make.broadcast(512)
+        env.send(0, broadcast)
+        await env.wait_until(lambda: sink.parts is not None and len(sink.parts) >= 4, LINK_LIMIT,
+                             f"the copy in mid-transmission on port {port}")
+        env.ports[port].link.drop(cycles=50)
+        await env.wait_until(lambda: not env.ports[port].up, LINK_LIMIT, f"port {port} link down")
+        sink.backpressure = 0.0
+        await env.wait_link_up(limit=LINK_LIMIT)
+        await settle(env, limit=DRAIN_LIMIT)
+        check_copies(env, broadcast, [other for other in DOWN if other != port])
+        read = build.cfg_read(build.INTERNAL_BUS, port - 1, 0, 0x110 >> 2, tag=0x40 + port)
+        await inject(env, 0, read)
+
+    after = [make.broadcast(512) for _ in range(3)]
+    for broadcast in after:
+        env.send(0, broadcast)
+    await settle(env, limit=DRAIN_LIMIT)
+    for broadcast in after:
+        check_copies(env, broadcast, DOWN)
+    check_returns(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_broadcast_full_rate(dut):
+    """Broadcasts between one-beat writes and reads at one beat per cycle on port 0."""
+    env = await bench(dut)
+    env.ports[0].source.rate_limit = False
+    for port in DOWN:
+        env.ports[port].sink.rate_limit = False
+    make = Maker()
+    broadcasts = []
+    for index in range(24):
+        broadcast = make.broadcast((0, 4, 16)[index % 3], MSG_VENDOR_TYPE1 if index % 4 == 3 else MSG_VENDOR_TYPE0)
+        broadcasts.append(broadcast)
+        env.send(0, broadcast)
+        env.send(0, make.read(0, 1 + index % 4))
+        env.send(0, make.write(0, 1 + (index + 2) % 4, size=4))
+        env.send(0, make.read(0, 1 + (index + 1) % 4))
+    await settle(env, limit=DRAIN_LIMIT)
+    for broadcast in broadcasts:
+        check_copies(env, broadcast, DOWN)
+    check_returns(env)
+    env.finish()
+
+
 # -----------------------------------------------------------------------------
 # Random traffic
 # -----------------------------------------------------------------------------
