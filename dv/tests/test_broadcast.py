@@ -245,6 +245,20 @@ async def test_broadcast_poisoned(dut):
     """A poisoned broadcast is copied unchanged and sets Detected Parity Error of the upstream bridge."""
     env = await bench(dut)
     make = Maker()
+    status = build.cfg_read(build.UP_BUS, 0, 0, 0x01, type1=False, tag=0x25)
+    clear = build.cfg_write(build.UP_BUS, 0, 0, 0x01, 0xFFFF_0000, type1=False, tag=0x26, first_be=0xC)
+
+    # A poisoned message routed by ID first, which the error tests do not send
+    by_id = bytearray(build.message(0b010, MSG_VENDOR_TYPE0, build.RC_ID, build.DOWNSTREAM[3]["sec"] << 56,
+                                    bytes(range(16))))
+    by_id[2] |= 0x40
+    outcome = await inject(env, 0, bytes(by_id))
+    expect_outcome(outcome, "forward", egress=3, what="poisoned message routed by ID")
+    await settle(env, limit=DRAIN_LIMIT)
+    await inject(env, 0, status)
+    await inject(env, 0, clear)
+    await settle(env, limit=DRAIN_LIMIT)
+
     poisoned = bytearray(make.broadcast(64))
     poisoned[2] |= 0x40
     poisoned = bytes(poisoned)

@@ -421,7 +421,8 @@ async def test_pm_turn_off_random_traffic(dut):
     turn_offs = 0
     for step in range(RANDOM_STEPS):
         pick = chooser.random()
-        if step % 40 == 20 and gathering_idle(env, offer):
+        if step % 40 == 20:
+            await env.wait_until(lambda: gathering_idle(env, offer), ACK_LIMIT, "the previous gathering")
             offer = env.send(0, turn_off())
             turn_offs += 1
         elif pick < 0.3:
@@ -444,7 +445,6 @@ async def test_pm_turn_off_random_traffic(dut):
             await env.cycles(chooser.randrange(1, 60))
     await env.wait_until(lambda: gathering_idle(env, offer), ACK_LIMIT * 4, "the last gathering")
     await settle(env, limit=60_000)
-    assert turn_offs >= 3, f"only {turn_offs} gatherings started"
     assert acks_sent(env) == acks + turn_offs, \
         f"{acks_sent(env) - acks} PME_TO_Ack messages for {turn_offs} PME_Turn_Off"
     env.log.info("random: %d gatherings among %d TLPs", turn_offs, RANDOM_STEPS)
