@@ -7,6 +7,7 @@ import random
 import cocotb
 
 from model import tlp_build as build
+from model.bridge_regs import REG_PMCSR
 from model.harness import check_credits, credit_report, expect_outcome, inject, read_limits, settle
 from model.switch_model import INIT_CREDITS
 from model.tlp_fields import DATA_MOD, HDR_MOD
@@ -268,6 +269,40 @@ async def test_broadcast_poisoned(dut):
     check_copies(env, poisoned, DOWN)
     await inject(env, 0, build.cfg_read(build.UP_BUS, 0, 0, 0x01, type1=False, tag=0x24))
     await settle(env, limit=DRAIN_LIMIT)
+    check_returns(env)
+    env.finish()
+
+
+def bridge_write(index, register, value, tag, first_be=0xF):
+    if index == 0:
+        return build.cfg_write(build.UP_BUS, 0, 0, register, value, type1=False, tag=tag, first_be=first_be)
+    return build.cfg_write(build.INTERNAL_BUS, index - 1, 0, register, value, tag=tag, first_be=first_be)
+
+
+@cocotb.test()
+async def test_broadcast_d3hot_and_enables(dut):
+    """A broadcast is copied with bridges in D3hot and with every Command enable off, as a message not routed by address."""
+    env = await bench(dut)
+    make = Maker()
+    cases = (
+        ("bridges 0 and 2 in D3hot", REG_PMCSR, (0, 2), 0b11, 0b00, 0x1),
+        ("Command enables off", 0x01, (0, 1, 2, 3, 4), 0x0000, build.CMD_ALL, 0x3),
+    )
+    tag = 0x50
+    for what, register, bridges, value, restore, first_be in cases:
+        for index in bridges:
+            tag += 1
+            await inject(env, 0, bridge_write(index, register, value, tag, first_be))
+        for size in (0, 64):
+            broadcast = make.broadcast(size)
+            outcome = await inject(env, 0, broadcast)
+            expect_outcome(outcome, "forward", "broadcast", what=f"broadcast with {what}")
+            await settle(env, limit=DRAIN_LIMIT)
+            check_copies(env, broadcast, DOWN)
+        for index in bridges:
+            tag += 1
+            await inject(env, 0, bridge_write(index, register, restore, tag, first_be))
+        await settle(env, limit=DRAIN_LIMIT)
     check_returns(env)
     env.finish()
 

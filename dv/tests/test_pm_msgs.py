@@ -11,12 +11,13 @@ from model.broadcast import (
     MSG_ASSERT_INTA, MSG_PM_ASPM_NAK, MSG_PME_TO_ACK, MSG_PME_TURN_OFF, MSG_SET_SLOT_PWR,
 )
 from model.bridge_regs import REG_DEV_CAP
-from model.errors import DEV_NONFATAL, DEV_UR, ERR_NONFATAL, REG_CNT_UNSUPP
+from model.errors import DEV_NONFATAL, DEV_UR, ERR_NONFATAL, REG_CNT_FDROP, REG_CNT_UNSUPP
 from model.harness import check_credits, expect_outcome, inject, settle
 from model.tlp_fields import (
     MSG_PM_PME, MSG_RT_BCAST, MSG_RT_GATH, MSG_RT_LOCAL, MSG_RT_RC, MSG_VENDOR_TYPE0, MSG_VENDOR_TYPE1,
 )
-from tb.starve import tap_tx
+from tb.starve import CreditHold, tap_tx
+from tb.stream import CLS_P
 from test_err_report import check_messages, error_bench, read_register, set_reporting
 
 # -----------------------------------------------------------------------------
@@ -30,6 +31,7 @@ ACK_QUIET     = 400                              # cycles in which no early PME_
 RANDOM_SEED   = 0x7E0F
 BACK_TO_BACK  = 3
 RANDOM_STEPS  = 400
+PARTNER_POSTED = 32                              # posted headers of the link model's InitFC
 
 
 # -----------------------------------------------------------------------------
@@ -133,6 +135,45 @@ async def test_pm_turn_off_link_down(dut):
     # An ack from a port whose link came back is a stray one
     await send_ack(env, 2)
     await expect_no_ack(env, acks + 1, "for an ack after the gathering ended")
+    await settle(env)
+    check_credits(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_pm_turn_off_starved_port(dut):
+    """A PME_Turn_Off copy stuck on a starved port keeps it awaited; its link-down flushes the copy and ends the wait."""
+    starved = 2
+    env = await error_bench(dut)
+    hold = CreditHold(env, starved, CLS_P)
+    hold.start()
+    spend = [build.mem_write(build.DOWNSTREAM[starved]["mem"][0] + 0x100 * index, bytes(4), tag=index)
+             for index in range(PARTNER_POSTED)]
+    for write in spend:
+        env.send(0, write)
+    await env.wait_until(lambda: sum(1 for item in env.received(starved) if item.data in spend) == len(spend),
+                         ACK_LIMIT, "the posted headers spent")
+
+    before = copy_counts(env)
+    acks = acks_sent(env)
+    await inject(env, 0, turn_off())
+    others = [port for port in DOWN if port != starved]
+    await wait_copies(env, others, before)
+    for port in others:
+        await send_ack(env, port)
+    await expect_no_ack(env, acks, f"with port {starved} awaited behind its credits")
+    assert copies_seen(env, starved) == before[starved], f"a copy reached port {starved} without credits"
+
+    link = env.ports[starved].link
+    link.drop(cycles=50)
+    await env.wait_until(lambda: not link.up, LINK_LIMIT, f"port {starved} link down")
+    hold.active = False
+    hold.held = []
+    del link.schedule_pfc
+    await expect_one_ack(env, acks, f"after the link of port {starved} fell")
+    await env.wait_link_up(limit=LINK_LIMIT)
+    await settle(env)
+    await read_register(env, starved, REG_CNT_FDROP)
     await settle(env)
     check_credits(env)
     env.finish()
