@@ -226,13 +226,24 @@ Module                   Contents
                          port while the other ports get theirs, then flushed and
                          counted in 110h when its link falls, after which three
                          512-byte broadcasts pass, so no reserve cell was lost.
-                         Broadcasts above port 0's Max_Payload_Size or with a wrong
-                         Length dropped as malformed with no copy. 400 random TLPs on
+                         With two ports up, three stuck copies of 512 bytes fill the
+                         reserve. A copy cut in mid-transmission by link-down, on the
+                         first copy's port and on another. Broadcasts between one-beat
+                         reads and writes at one beat per cycle. Broadcasts above port
+                         0's Max_Payload_Size or with a wrong Length dropped as
+                         malformed with no copy. A poisoned broadcast copied unchanged
+                         and recorded in the upstream bridge's Detected Parity Error,
+                         after a poisoned message routed by ID. Broadcasts with bridges
+                         in D3hot and with every Command enable off. 400 random TLPs on
                          every port with broadcasts mixed in, backpressure and pauses
 ``test_pm_msgs``         PME_Turn_Off with acks in random order, one PME_TO_Ack only after
                          the last. A link-down in place of an ack. No port up, three
                          back to back with port 0's egress held (three PME_TO_Ack), and
-                         one port up. Stray and repeated acks discarded without an error. A
+                         one port up. A copy stuck on a port starved of posted credits
+                         keeps the port awaited until its link falls, which flushes the
+                         copy and sends the PME_TO_Ack. Ten gatherings among 400 random
+                         TLPs, each endpoint answering its copy after a random delay.
+                         Stray and repeated acks discarded without an error. A
                          second PME_Turn_Off before the acks, answered once. PM_PME from
                          every port behind its earlier writes. PM_Active_State_Nak on
                          port 0 discarded. Set_Slot_Power_Limit captured in 54h of the
