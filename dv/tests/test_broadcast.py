@@ -544,6 +544,81 @@ async def test_broadcast_full_rate(dut):
     env.finish()
 
 
+async def stuck_and_waiting(env, make, starved):
+    """A 512-byte broadcast stuck on a starved port, a second one waiting for the reserve, and a write behind."""
+    hold = CreditHold(env, starved, CLS_P)
+    hold.start()
+    filler = make.write(0, starved)
+    env.send(0, filler)
+    await env.wait_until(lambda: seen(env, starved, filler), LINK_LIMIT, "the filler write")
+    first = make.broadcast(512)
+    second = make.broadcast(512)
+    behind = make.write(0, 3)
+    for tlp in (first, second, behind):
+        env.send(0, tlp)
+    await env.cycles(HOLD_CYCLES // 2)
+    assert not any(seen(env, port, second) for port in DOWN), "the second broadcast left with the reserve full"
+    assert not seen(env, 3, behind), "a write passed a broadcast waiting for the reserve"
+    return hold, first, second, behind
+
+
+async def reserve_whole(env, make):
+    """Three 512-byte broadcasts in a row pass, which needs every reserve cell."""
+    after = [make.broadcast(512) for _ in range(3)]
+    for broadcast in after:
+        env.send(0, broadcast)
+    await settle(env, limit=DRAIN_LIMIT)
+    for broadcast in after:
+        check_copies(env, broadcast, DOWN)
+
+
+@cocotb.test()
+async def test_broadcast_waiting_link_down(dut):
+    """The link of the port holding the reserve falls: its copy is flushed, and the waiting broadcast goes on."""
+    starved = 2
+    env = await bench(dut, partner={starved: ONE_POSTED})
+    make = Maker()
+    hold, first, second, behind = await stuck_and_waiting(env, make, starved)
+
+    link = env.ports[starved].link
+    link.drop(cycles=200)
+    await env.wait_until(lambda: not link.up, LINK_LIMIT, f"port {starved} link down")
+    abandon(hold)
+    await env.wait_link_up(limit=LINK_LIMIT)
+    await settle(env, limit=DRAIN_LIMIT)
+
+    # The second broadcast is admitted while port 2 is down, so it has no copy there
+    check_copies(env, first, [1, 3, 4])
+    check_copies(env, second, [1, 3, 4])
+    assert seen(env, 3, behind) == 1, "the write behind the broadcasts was lost"
+    await reserve_whole(env, make)
+    check_returns(env)
+    env.finish()
+
+
+@cocotb.test()
+async def test_broadcast_core_reset(dut):
+    """The upstream link-down reset with a copy stuck and a broadcast waiting leaves the whole reserve free."""
+    starved = 2
+    env = await bench(dut, partner={starved: ONE_POSTED})
+    make = Maker()
+    hold, _, _, _ = await stuck_and_waiting(env, make, starved)
+
+    upstream = env.ports[0].link
+    upstream.hold_down = True
+    await env.wait_until(lambda: not any(agent.up for agent in env.ports), LINK_LIMIT, "every link down")
+    abandon(hold)
+    await env.cycles(40)
+    upstream.hold_down = False
+    await env.wait_link_up(limit=LINK_LIMIT)
+    for write in build.setup_writes():
+        env.send(0, write)
+    await settle(env, limit=DRAIN_LIMIT)
+    await reserve_whole(env, make)
+    check_returns(env)
+    env.finish()
+
+
 # -----------------------------------------------------------------------------
 # Random traffic
 # -----------------------------------------------------------------------------
