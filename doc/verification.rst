@@ -225,7 +225,10 @@ Module                   Contents
                          then leave in order. Small broadcasts piling up on a starved
                          port while the other ports get theirs, then flushed and
                          counted in 110h when its link falls, after which three
-                         512-byte broadcasts pass, so no reserve cell was lost.
+                         512-byte broadcasts pass, so no reserve cell was lost. The
+                         same check after the blocking port's link falls under a
+                         broadcast waiting for the reserve, which then goes on without
+                         a copy for that port, and after the upstream link-down reset.
                          With two ports up, three stuck copies of 512 bytes fill the
                          reserve. A copy cut in mid-transmission by link-down, on the
                          first copy's port and on another. Broadcasts between one-beat
