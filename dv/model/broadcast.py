@@ -33,9 +33,10 @@ CAPTURED_MASK      = 0x3FF << CAPTURED_VALUE_LSB
 # A message of the switch itself returns no credit to any port
 NO_CREDIT          = (UPSTREAM, CLS_P, 0, 0)
 
-# The PME_TO_Ack fields that the specification names: Fmt, Type, TC,
-# attributes, Length, Requester ID and code. Tag and bytes 8 to 15 are left
-# open.
+# PME_TO_Ack is checked in Fmt, Type, Length, Requester ID and code, which the
+# interface specification gives, and in TC and attributes, which power
+# management messages keep at 0. Its Tag and bytes 8 to 15 are not given, so
+# they are not checked.
 ACK_CARE           = b"\xff" * 6 + b"\x00" + b"\xff" + b"\x00" * 8
 
 
