@@ -10,7 +10,7 @@ from model import tlp_build as build
 from model.broadcast import (
     MSG_ASSERT_INTA, MSG_PM_ASPM_NAK, MSG_PME_TO_ACK, MSG_PME_TURN_OFF, MSG_SET_SLOT_PWR,
 )
-from model.bridge_regs import REG_DEV_CAP
+from model.bridge_regs import REG_DEV_CAP, REG_PMCSR
 from model.errors import DEV_NONFATAL, DEV_UR, ERR_NONFATAL, REG_CNT_FDROP, REG_CNT_UNSUPP
 from model.harness import check_credits, expect_outcome, inject, settle
 from model.tlp_fields import (
@@ -18,7 +18,7 @@ from model.tlp_fields import (
 )
 from tb.starve import CreditHold, tap_tx
 from tb.stream import CLS_P
-from test_err_report import check_messages, error_bench, read_register, set_reporting
+from test_err_report import check_messages, error_bench, read_register, set_reporting, write_register
 
 # -----------------------------------------------------------------------------
 # Settings
@@ -275,7 +275,7 @@ async def test_pm_turn_off_twice(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def test_pm_pme_forwarded(dut):
-    """PM_PME from every downstream port reaches port 0 unchanged, behind the port's earlier writes."""
+    """PM_PME from every downstream port reaches port 0 unchanged, behind the port's earlier writes, also in D3hot."""
     env = await error_bench(dut)
     env.set_backpressure(0.3, ports=[0])
     for round_number in range(3):
@@ -286,8 +286,17 @@ async def test_pm_pme_forwarded(dut):
                 env.send(port, build.mem_write(address, bytes(range(64)), requester, tag=index))
             env.send(port, build.message(MSG_RT_RC, MSG_PM_PME, requester))
         await settle(env)
+
+    # A message to the root complex passes bridges in D3hot, which is when a PM_PME matters
+    for index in (0, 2):
+        await write_register(env, index, REG_PMCSR, 0b11, first_be=0x1)
+    env.send(2, build.message(MSG_RT_RC, MSG_PM_PME, build.endpoint_id(2)))
+    await settle(env)
+    for index in (0, 2):
+        await write_register(env, index, REG_PMCSR, 0b00, first_be=0x1)
+    await settle(env)
     pmes = [item for item in env.received(0) if item.data[0] == 0x30 and item.data[7] == MSG_PM_PME]
-    assert len(pmes) == 12, f"{len(pmes)} PM_PME messages reached port 0, 12 sent"
+    assert len(pmes) == 13, f"{len(pmes)} PM_PME messages reached port 0, 13 sent"
     check_credits(env)
     env.finish()
 
