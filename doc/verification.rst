@@ -216,47 +216,47 @@ Module                   Contents
                          and the shared pool are spent, then released
 ``test_broadcast``       Vendor-defined broadcasts (Type 0 and Type 1) with no data, 4
                          bytes, 512 bytes and a digest, copied unchanged to every port.
-                         A broadcast followed at once by writes and reads to every
-                         port, each copy waiting a credit loop for one posted header
-                         (DR-02). Twelve broadcasts back to back with traffic from port 0
-                         and from below under backpressure. 0 to 4 downstream links up.
-                         Port 2's posted credits held until the reserve is full: the
-                         next broadcast and every later TLP of port 0 wait 3,000 cycles,
-                         then leave in order. Small broadcasts piling up on a starved
-                         port while the other ports get theirs, then flushed and
-                         counted in 110h when its link falls, after which three
-                         512-byte broadcasts pass, so no reserve cell was lost. The
-                         same check after the blocking port's link falls under a
-                         broadcast waiting for the reserve, which then goes on without
-                         a copy for that port, and after the upstream link-down reset.
-                         With two ports up, three stuck copies of 512 bytes fill the
-                         reserve. A copy cut in mid-transmission by link-down, on the
-                         first copy's port and on another. Broadcasts between one-beat
-                         reads and writes at one beat per cycle. Broadcasts above port
-                         0's Max_Payload_Size or with a wrong Length dropped as
-                         malformed with no copy. A poisoned broadcast copied unchanged
-                         and recorded in the upstream bridge's Detected Parity Error,
-                         after a poisoned message routed by ID. Broadcasts with bridges
-                         in D3hot and with every Command enable off. 400 random TLPs on
-                         every port with broadcasts mixed in, backpressure and pauses
-``test_pm_msgs``         PME_Turn_Off with acks in random order, one PME_TO_Ack only after
-                         the last. A link-down in place of an ack. No port up, three
-                         back to back with port 0's egress held (three PME_TO_Ack), and
-                         one port up. A copy stuck on a port starved of posted credits
-                         keeps the port awaited until its link falls, which flushes the
-                         copy and sends the PME_TO_Ack. Ten gatherings among 400 random
-                         TLPs, each endpoint answering its copy after a random delay.
-                         Stray and repeated acks discarded without an error. A
-                         second PME_Turn_Off before the acks, answered once. PM_PME from
-                         every port behind its earlier writes. PM_Active_State_Nak on
-                         port 0 discarded. Set_Slot_Power_Limit captured in 54h of the
-                         upstream bridge. INTx, PME_TO_Ack and PM_PME on port 0,
-                         Set_Slot_Power_Limit, PME_Turn_Off, broadcasts and
-                         PM_Active_State_Nak on ports 1 to 4 counted in 10Ch and
-                         reported with ERR_NONFATAL, and a vendor-defined Type 1
-                         broadcast from below discarded without an error. An upstream
-                         link-down during a gathering: no PME_TO_Ack for the later
-                         acks, and 54h back at 0
+                         A broadcast followed at once by writes and reads to every port,
+                         each copy waiting a credit loop for one posted header (DR-02).
+                         Twelve broadcasts back to back with traffic from port 0 and
+                         from below under backpressure. 0 to 4 downstream links up. Port
+                         2's posted credits held until the reserve is full: the next
+                         broadcast and every later TLP of port 0 wait 3,000 cycles, then
+                         leave in order. Small broadcasts piling up on a starved port
+                         while the other ports get theirs, then flushed and counted in
+                         110h when its link falls, after which three 512-byte broadcasts
+                         pass, so no reserve cell was lost. The same check after the
+                         blocking port's link falls under a broadcast waiting for the
+                         reserve, which then goes on without a copy for that port, and
+                         after the upstream link-down reset. With two ports up, three
+                         stuck copies of 512 bytes fill the reserve. A copy cut in
+                         mid-transmission by link-down, on the first copy's port and on
+                         another. Broadcasts between one-beat reads and writes at one
+                         beat per cycle. Broadcasts above port 0's Max_Payload_Size or
+                         with a wrong Length dropped as malformed with no copy. A
+                         poisoned broadcast copied unchanged and recorded in the
+                         upstream bridge's Detected Parity Error, after a poisoned
+                         message routed by ID. Broadcasts with bridges in D3hot and with
+                         every Command enable off. 400 random TLPs on every port with
+                         broadcasts mixed in, backpressure and pauses
+``test_pm_msgs``         PME_Turn_Off with acks in random order, one PME_TO_Ack only
+                         after the last. A link-down in place of an ack. No port up,
+                         three back to back with port 0's egress held (three
+                         PME_TO_Ack), and one port up. A copy stuck on a port starved of
+                         posted credits keeps the port awaited until its link falls,
+                         which flushes the copy and sends the PME_TO_Ack. Ten gatherings
+                         among 400 random TLPs, each endpoint answering its copy after a
+                         random delay. Stray and repeated acks discarded without an
+                         error. A second PME_Turn_Off before the acks, answered once.
+                         PM_PME from every port behind its earlier writes, and through
+                         bridges in D3hot. PM_Active_State_Nak on port 0 discarded.
+                         Set_Slot_Power_Limit captured in 54h of the upstream bridge.
+                         INTx, PME_TO_Ack and PM_PME on port 0, Set_Slot_Power_Limit,
+                         PME_Turn_Off, broadcasts and PM_Active_State_Nak on ports 1 to
+                         4 counted in 10Ch and reported with ERR_NONFATAL, and a
+                         vendor-defined Type 1 broadcast from below discarded without an
+                         error. An upstream link-down during a gathering: no PME_TO_Ack
+                         for the later acks, and 54h back at 0
 ======================== ===============================================================
 
 4. Targets
