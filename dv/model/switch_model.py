@@ -10,6 +10,7 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType, CplStatus
 from cocotbext.pcie.core.utils import PcieId
 
 from .bridge_regs import BridgeRegs
+from .broadcast import BroadcastModel
 from .flush import FlushModel
 from .tlp_fields import (
     CLS_P, CLS_NP, CLS_CPL, CLS_NAMES, HDR_MOD, DATA_MOD,
@@ -112,6 +113,7 @@ class SwitchModel:
         self.limits = [[None] * 3 for _ in range(NUM_PORTS)]
         self.nonposted = {}
         self.errors = ErrorModel(self)
+        self.broadcast = BroadcastModel(self)
         self.history = []
         self.counters = {reason: [0] * NUM_PORTS for reason in COUNTER_REASONS}
         if self.flush is None:
@@ -124,6 +126,7 @@ class SwitchModel:
         self.consumed[port] = [[0, 0] for _ in range(3)]
         self.unclassified[port] = []
         self.limits[port] = [None] * 3
+        self.broadcast.link_down(port)
         self.flush.link_down(port)
 
     def link_up(self, port):
@@ -190,7 +193,9 @@ class SwitchModel:
             outcome = self._route(port, hdr, tlp, seq, credit)
         finally:
             self.link = real
-        return self.flush.routed(port, outcome, real, unsure)
+        outcome = self.flush.routed(port, outcome, real, unsure)
+        self.broadcast.routed(port, outcome, real, unsure)
+        return outcome
 
     def _log(self, port, tlp, outcome):
         self.history.append((port, outcome))
@@ -487,6 +492,9 @@ class SwitchModel:
             return self._drop(port, credit, "ur_posted", why)
         if route == MSG_RT_LOCAL and hdr.msg_code == MSG_VENDOR_TYPE1:
             return self._drop(port, credit, "vendor_local", "vendor-defined Type 1 terminated")
+        served = self.broadcast.route_message(port, hdr, tlp, seq, credit)
+        if served is not None:
+            return served
         return self._drop(port, credit, "ur_posted", f"message route {route:03b} code {hdr.msg_code:#x} not served")
 
     # -------------------------------------------------------------------------
