@@ -60,10 +60,10 @@ class BroadcastModel:
     SwitchModel hands over every message that its own rules do not serve, and
     one that this part does not serve either comes back as None and is
     unsupported. A broadcast becomes one expected copy per downstream port
-    whose link is up when the broadcast is admitted. The model admits it when
-    its last beat is taken, which is a few cycles early, and a broadcast that
-    waits for the reserve is admitted later still, so tests change no link
-    while a broadcast is on its way. Every copy is a posted TLP of port 0
+    whose link is up in its routing snapshot, taken with the header beat. The
+    model takes the link states when the last beat is taken, which differs
+    only for a multi-beat broadcast, so tests change no link while a
+    broadcast is on its way. Every copy is a posted TLP of port 0
     with the broadcast's sequence number, so the scoreboard orders each one as
     a forwarded write, and only the first carries port 0's credits.
     """
