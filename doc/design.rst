@@ -1135,7 +1135,8 @@ Unit            Budget  Measured Largest parts
 ``csw_err``     1,500   2,270    Local writer (about 1,000), 18 sticky 16-bit
                                  counters (about 830), flush sequencing
 ``csw_rst``     \-      39       Core reset hold
-``csw_svc``     2,500   0        Not built
+``csw_svc``     2,500   1,154    Four slot blocks with synchronizers, INTx
+                                 wires, message choice (83 in the minimum build)
 Total           45,000  70,186
 =============== ======= ======== =================================================
 
@@ -1156,7 +1157,103 @@ queue takes enqueues on registered state and stamps them one cycle later, and
 after floorplan is +256 ps in the default build and +247 ps in the minimum
 build (``make synth``). Hold is not checked before the clock tree is built.
 
-11. Limitations
+11. Port Services
+=================
+
+``csw_svc`` holds the hot-plug slots, the INTx virtual wires and the power
+management state. It receives one event per ingress port (``svc_evt_t``), a
+one-cycle pulse in the cycle a local message is decided, and it hands the
+messages it generates to the local writer through the same request port as
+the error messages.
+
+11.1 Slots
+----------
+
+Each downstream port has a slot block, built only with ``HOTPLUG_EN=1``. The
+four slot inputs pass through a ``csw_sync`` two-flop synchronizer, and an
+edge detector compares each synchronized input with its value one cycle
+earlier. A shared two-bit counter holds every detector, the link edges
+included, for three cycles after reset, so a pin or link that is already
+high when the reset ends sets no change bit. Slot Control is 13 flops and
+Slot Status 6 event flops per port. The write pulse from ``csw_cfg``
+(``slot_wr_t``) updates Slot Control and sets Command Completed at the same
+edge, so the new control and the completion are seen together by the next
+read. The slot outputs come straight from Slot Control flops.
+
+A Set_Slot_Power_Limit is owed to port k on a rising ``link_up`` with Auto
+Slot Power Limit Disable clear, or on a write to 64h while the link is up. A
+second flag marks the port's message as queued from the cycle the local
+writer takes it until the egress of port k returns a local TLP, which on
+ports 1 to 4 can only be that message. A request made while the flag is set
+is merged with the queued message, so a starved or empty slot holds at most
+one of the local writer's eight cells.
+
+11.2 INTx and bridge interrupts
+-------------------------------
+
+With ``INTX_EN=1`` each downstream port has four wire flops, set and cleared
+by the events of its ingress and cleared while its link is down. A bridge's
+hot-plug interrupt (with ``HOTPLUG_EN=1``) is ORed in as INTA of its port
+after Interrupt Disable, outside the link clearing. The swizzle is a fixed
+rotation of each port's four bits, and the aggregate is the OR of the four
+rotated vectors. The sent state is four flops. While the aggregate differs
+from the sent state, the lowest differing wire is registered as a request,
+and the sent bit changes when the writer takes it. A request is never
+withdrawn, so a wire that changes back while its request waits is sent once
+in the stale direction and corrected by the next comparison.
+
+11.3 Power management
+---------------------
+
+Every build keeps the awaited mask (four flops), the acknowledgement owed
+flag and the ten flops of the captured slot power. A Turn_Off event ORs its
+copies into the mask and sets the owed flag. A mark is cleared by an
+acknowledgement event or while its link is down, and the Turn_Off's mark wins
+in the same cycle. The owed flag is cleared when the PME_TO_Ack request is
+chosen, so a Turn_Off decided while that request waits sets it again and is
+answered by its own PME_TO_Ack. The minimum build is this part alone.
+
+11.4 Message requests
+---------------------
+
+One registered request serves the INTx wires, PME_TO_Ack and the four slot
+power messages, chosen round robin from the source after the one served
+last. The Requester ID is taken from ``csw_cfg`` when the request is chosen.
+The writer writes every message as a 4-dword Msg, or a MsgD with one data
+dword in cell dword 4 for Set_Slot_Power_Limit, into one of its local cells,
+and queues it as a posted TLP of the local source, which is ordered behind
+everything the same port's ingress has already enqueued on that list.
+
+11.5 Broadcast copies
+---------------------
+
+Ingress 0 recognizes a broadcast from the Type byte of the header beat while
+the beat waits in its register. The number of copies K is the number of
+downstream ports up in the header's snapshot, and the reserve check compares
+(K-1) times the TLP's cell count, registered one cycle ahead, against the
+room left in the 51-cell replication reserve. A broadcast whose Length
+exceeds 512 bytes needs no room, because it is dropped as malformed. While
+the check fails the header stays in the beat register, and later beats wait.
+
+Once admitted, the broadcast takes the configuration barrier, so it is the
+only broadcast between parse and decision. Each cell is written K times in K
+consecutive write grants. Writer 0 of the store keeps a lookahead of nine
+preallocated cells (``PREALLOC_UP``), and a cell written for copy c takes as
+its links the cells K and 2K places ahead, so copy c's chain is every K-th
+popped cell. The lookahead cells beyond the chain's end are never popped, so
+nothing leaks. The first two cells of every copy are recorded (80 flops) for
+its descriptor.
+
+At the decision the copies are enqueued one per cycle in port order as
+posted TLPs of port 0. The first carries port 0's posted credits, and each
+other copy carries ``SRC_REPL`` with its cell count, which the egress returns
+when the copy leaves or is flushed and ``csw_top`` routes back to ingress 0's
+reserve count. A malformed or cut broadcast discards every chain and gives
+back its reserve at once. A message's Tag and Requester ID fields, never used
+by a posted TLP, carry the port services event from the parse to the
+decision, so no new slot flops are needed.
+
+12. Limitations
 ===============
 
 The following limitations of the design as built are known.
@@ -1176,8 +1273,9 @@ The following limitations of the design as built are known.
 * Two ports of one pair, both at their full link rate, share one read slot
   that cannot serve both, so port 0 stalls for posted credits in that pattern.
   At 95% of each link a pair keeps up (section 2.2).
-* The port services (hot-plug, INTx, broadcast and PM messages) are not
-  built. The slot registers read zero apart from the Physical Slot Number.
+* A broadcast waiting for the replication reserve holds port 0, and holds
+  back the flush of a port that falls meanwhile, for as long as a port holding
+  an earlier copy withholds posted credits (section 11.5).
 * The flush drains about one TLP every two to three cycles, and the one
   local writer takes at least three cycles per UR completion, message or
   configuration completion.

@@ -246,7 +246,7 @@ no known data corruption or hang.
   equivalence is not proved.
 - Credit growth is judged every 288 cycles, so a class whose credit loop is
   longer than about 270 cycles does not grow (design specification,
-  section 11).
+  section 12).
 - Credit growth compares against the limit acknowledged in the last
   UpdateFC. A downstream class whose window is spent and whose limit has not
   changed since the last acknowledged UpdateFC is not grown until the
