@@ -926,6 +926,15 @@ supported. The Link Control 2 fields are the only flops on
 the core reset. The upstream bridge's Secondary Bus Reset leaves as
 ``o_up_sec_reset``, and ``csw_top`` turns it into the hot reset of ports 1 to 4.
 
+The slot registers live in ``csw_svc``. ``csw_cfg`` reads 68h of a
+downstream bridge from ``i_slot_ctl`` beside the bridge multiplexers, builds
+64h as a constant, and sends every accepted write of 64h or 68h to
+``csw_svc`` as a ``slot_wr_t`` pulse in the accept cycle. Interrupt Line,
+Interrupt Disable and Interrupt Status exist only on downstream bridges built
+with both ``HOTPLUG_EN`` and ``INTX_EN``. The upstream bridge's Captured Slot
+Power Limit is read from ``csw_svc``. With ``HOTPLUG_EN=0`` the slot decode
+and the write pulse are absent.
+
 8. Local Writer and Link Enables
 ================================
 
@@ -938,7 +947,9 @@ sequencer with the link enables (``csw_err_flush``) and the error reporting
 
 The writer serves one TLP at a time from three kinds of request, chosen by a
 round robin over six slots: the configuration completion, the flush UR of
-each of ports 1 to 4, and the ``ERR_`` message. A chosen request is captured in
+each of ports 1 to 4, and the message. The message slot is shared by the
+error reporter and the port services through a one-flop round robin, which
+holds the source on offer until it is taken. A chosen request is captured in
 one job register, its cell is written through the store's local write slot,
 and the TLP is enqueued after the write has been granted. The kinds are
 listed in the following table.
@@ -949,6 +960,7 @@ Request                 Cell          List       stamp_src ret_src   ret_cls
 Configuration cpl       request head  completion 5         requester non-posted
 Flush UR of port n      request head  completion n         requester non-posted
 ``ERR_`` message        new local     posted     5         5         posted
+Port services message   new local     posted     5         5         posted
 ======================= ============= ========== ========= ========= ==========
 
 A configuration completion carries ``ro`` from the request's Relaxed
@@ -957,9 +969,12 @@ its stamp. The flush UR is a 3-dword completion without data, with the
 Completer ID of bridge n, status UR, byte count 0, lower address 0, and the
 Requester ID, Tag, TC and attributes of the request. A message is a 4-dword
 Msg without data (TC 0, attributes 0, Tag 0) with the routing, code and
-Requester ID given by ``csw_err_report``, written into the first cell of the
-writer's preallocation with ``o_wr_pop``. Its descriptor returns one cell to
-source 5.
+Requester ID given by its source, written into the first cell of the
+writer's preallocation with ``o_wr_pop``. A port services message with
+``with_data`` (Set_Slot_Power_Limit) is a MsgD with Length 1, its data dword
+in cell dword 4, five dwords and one data credit. Its descriptor returns one
+cell to source 5. Returns from source 6 (``SRC_REPL``, broadcast copies) are
+not the writer's and are not counted.
 
 At most 8 local cells are in use, which is the local writer's floor in the
 store. A counter rises at each message write grant and falls by the number of
