@@ -2,6 +2,22 @@
 # bridge_regs.py : configuration space model of one virtual bridge
 # =============================================================================
 
+import os
+import re
+
+
+def build_options(text=None):
+    """HOTPLUG_EN and INTX_EN of the build under test, from the BUILD options (both 1 by default)."""
+    text = os.environ.get("BUILD", "") if text is None else text
+
+    def value(name):
+        found = re.findall(rf"-G{name}=(\S+)", text)
+        return not found or found[-1].strip("'\"") not in ("0", "1'b0", "1'h0", "'0")
+    return value("HOTPLUG_EN"), value("INTX_EN")
+
+
+HOTPLUG_EN, INTX_EN = build_options()
+
 # -----------------------------------------------------------------------------
 # Header dword indices
 # -----------------------------------------------------------------------------
@@ -41,6 +57,7 @@ VENDOR_ID      = 0x0000                          # build parameter defaults
 UP_DEVICE_ID   = 0x0001
 DN_DEVICE_ID   = 0x0002
 INT_PIN_A      = 0x01
+STATUS_INT     = 1 << 19                         # Interrupt Status
 
 # -----------------------------------------------------------------------------
 # Capabilities
@@ -114,6 +131,15 @@ PARAMETER_BITS = {
 }
 
 
+# Slot Capabilities: button, power controller, MRL sensor and both indicators
+# present, hot-plug capable, 25 W, physical slot number k
+SLOT_CAP_FIXED  = 0x1F | (1 << 6) | (0x19 << 7)
+
+
+def slot_capabilities(index):
+    return SLOT_CAP_FIXED | (index << 19)
+
+
 def _byte_mask(first_be):
     mask = 0
     for lane in range(4):
@@ -128,12 +154,13 @@ def _byte_mask(first_be):
 class BridgeRegs:
     """Registers of bridge `index` (0 upstream, 1 to 4 downstream)."""
 
-    def __init__(self, index=0, hotplug=True, intx=True):
+    def __init__(self, index=0, hotplug=None, intx=None):
         self.index = index
-        self.hotplug = hotplug
-        self.intx = intx
+        self.hotplug = HOTPLUG_EN if hotplug is None else hotplug
+        self.intx = INTX_EN if intx is None else intx
         self.link_up = True
         self.regs = {}
+        self.slot = None                           # slot registers, attached by the hot-plug model
         self.reset()
 
     # -------------------------------------------------------------------------
@@ -144,13 +171,19 @@ class BridgeRegs:
         return self.index != 0
 
     @property
+    def own_interrupt(self):
+        """Interrupt Pin, Line, Disable and Status exist (downstream, both port services built)."""
+        return self.downstream and self.hotplug and self.intx
+
+    @property
     def max_speed(self):
         return SPEED_GEN4 if self.downstream else SPEED_GEN5
 
     def writable(self, register):
         """Bits a write stores (RW and RWS)."""
         table = {
-            REG_CMD_STATUS: CMD_IO_EN | CMD_MEM_EN | CMD_BUS_MASTER | CMD_PARITY | CMD_SERR | CMD_INT_DIS,
+            REG_CMD_STATUS: CMD_IO_EN | CMD_MEM_EN | CMD_BUS_MASTER | CMD_PARITY | CMD_SERR
+                            | (CMD_INT_DIS if self.own_interrupt else 0),
             REG_HDR_TYPE:   0x0000_00FF,
             REG_BUS:        0x00FF_FFFF,
             REG_IO:         0x0000_F0F0,
@@ -159,7 +192,7 @@ class BridgeRegs:
             REG_PREF_BASE:  0xFFFF_FFFF,
             REG_PREF_LIMIT: 0xFFFF_FFFF,
             REG_IO_UPPER:   0xFFFF_FFFF,
-            REG_INT_BRCTL:  0xFF | BC_PARITY | BC_SERR | BC_SEC_RESET,
+            REG_INT_BRCTL:  (0xFF if self.own_interrupt else 0) | BC_PARITY | BC_SERR | BC_SEC_RESET,
             REG_PMCSR:      PMCSR_STATE,
             REG_DEV_CTL:    DEVCTL_REPORT | DEVCTL_RO_EN | DEVCTL_MPS | DEVCTL_EXT_TAG | DEVCTL_NO_SNOOP | DEVCTL_MRRS,
             REG_LINK_CTL:   LINKCTL_CCC | LINKCTL_ES | (LINKCTL_DISABLE if self.downstream else 0),
@@ -188,14 +221,14 @@ class BridgeRegs:
             REG_IO:          (IO_CAP_32BIT << 8) | IO_CAP_32BIT,
             REG_PREF:        (PREF_CAP_64BIT << 16) | PREF_CAP_64BIT,
             REG_CAP_PTR:     PM_CAP,
-            REG_INT_BRCTL:   (INT_PIN_A << 8) if self.intx else 0,
+            REG_INT_BRCTL:   (INT_PIN_A << 8) if self.own_interrupt else 0,
             REG_PM_HEADER:   0x0003_0000 | (EXP_CAP << 8) | 0x01,
             REG_PMCSR:       PMCSR_NO_SOFT,
             REG_EXP_HEADER:  (slot << 24) | (port_type << 20) | (2 << 16) | 0x10,
             REG_DEV_CAP:     (1 << 15) | (1 << 5) | MPS_512,
             REG_DEV_CTL:     (0b010 << 12) | DEVCTL_NO_SNOOP | DEVCTL_RO_EN,
             REG_LINK_CAP:    link_cap,
-            REG_SLOT_CAP:    (self.index << 19) if slot else 0,
+            REG_SLOT_CAP:    slot_capabilities(self.index) if slot else 0,
             REG_LINK_CAP2:   (0b0011111 if not self.downstream else 0b0001111) << 1,
             REG_LINK_CTL2:   self.max_speed,
             REG_VSEC_HEADER: 0x0001_000B,
@@ -219,7 +252,9 @@ class BridgeRegs:
     # Access
     # -------------------------------------------------------------------------
     def _dynamic(self, register):
-        """Read-only bits that follow state: Link Status."""
+        """Read-only bits that follow state: Link Status, Slot Control and Status, Interrupt Status."""
+        if self.slot is not None and register in (REG_SLOT_CTL, REG_CMD_STATUS):
+            return self.slot.dynamic(register)
         if register != REG_LINK_CTL:
             return 0, 0
         mask = (0xF << 16) | (0x3F << 20) | (1 << 29)
@@ -262,6 +297,8 @@ class BridgeRegs:
         # Error status bits clear where ones are written
         new &= ~(value & self.rw1c(register) & lanes)
         self.regs[register] = new
+        if self.slot is not None:
+            self.slot.written(register, value, first_be)
 
     def set_status(self, register, bits):
         """Record error status bits raised by an event."""

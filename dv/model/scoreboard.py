@@ -44,6 +44,10 @@ class Scoreboard:
     def tx(self, port, tlp):
         """Match one TLP transmitted on a port against the model."""
         tlp = bytes(tlp)
+        services = getattr(self.model, "services", None)
+        if services is not None and services.claim(port, tlp):
+            self.seen[port] += 1
+            return None
         pending = self.model.pending[port]
         candidates = [expect for expect in pending if expect.matches(tlp)]
 

@@ -18,6 +18,7 @@ from .tlp_fields import (
     decode, summary,
 )
 from .errors import ERR_CODES, ErrorModel
+from .hotplug import PortServices
 
 
 # -----------------------------------------------------------------------------
@@ -93,6 +94,7 @@ class SwitchModel:
         self.log = log
         self.counters = {}
         self.flush = None
+        self.services = None
         self.reset()
 
     # -------------------------------------------------------------------------
@@ -117,6 +119,9 @@ class SwitchModel:
         if self.flush is None:
             self.flush = FlushModel(self)
         self.flush.reset()
+        if self.services is None:
+            self.services = PortServices(self)
+        self.services.reset()
 
     def link_down(self, port):
         self.link[port] = False
@@ -125,11 +130,13 @@ class SwitchModel:
         self.unclassified[port] = []
         self.limits[port] = [None] * 3
         self.flush.link_down(port)
+        self.services.link_down(port)
 
     def link_up(self, port):
         self.bridges[port].link_up = True
         self.link[port] = True
         self.flush.link_up(port)
+        self.services.link_up(port)
 
     def set_credit_limit(self, port, cls, hdr, data):
         """Advertised limit of a class, used to predict receiver overflow."""
@@ -140,6 +147,7 @@ class SwitchModel:
         for bridge in self.bridges:
             bridge.core_reset()
         self.captured_bus = 0
+        self.services.reset()
 
     def _info(self, text):
         if self.log is not None:
@@ -469,6 +477,10 @@ class SwitchModel:
 
     def _route_message(self, port, hdr, tlp, seq, credit):
         route = hdr.msg_route
+        intx = self.services.route(port, hdr)
+        if intx is not None:
+            self._release(credit)
+            return Outcome("drop", reason=intx)
         if route == MSG_RT_RC and port != UPSTREAM and hdr.msg_code in ERR_CODES and not hdr.has_data:
             return self._error_message(port, hdr, tlp, seq, credit)
         if route == MSG_RT_RC and port != UPSTREAM and hdr.msg_code != MSG_PM_PME:
@@ -567,6 +579,7 @@ class SwitchModel:
     # -------------------------------------------------------------------------
     def _error_events(self, port, tlp, outcome):
         self.errors.observe(port, tlp, outcome)
+        self.services.observe(port, tlp, outcome)
 
     def _error_message(self, port, hdr, tlp, seq, credit):
         """ERR_ message from a downstream port, forwarded under the SERR# enables."""
@@ -583,4 +596,4 @@ class SwitchModel:
         return sum(len(queue) for queue in self.pending)
 
     def quiescent(self):
-        return self.pending_count() == 0
+        return self.pending_count() == 0 and self.services.quiescent()

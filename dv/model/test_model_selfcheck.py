@@ -248,7 +248,8 @@ def test_messages(switch):
     assert routed(model, 0, tb.message(0b010, 0x7F, tb.RC_ID, 7 << 56, b"\1" * 8)) == ("forward", 3)
     assert routed(model, 0, tb.message(0b001, 0x7E, tb.RC_ID, 0x8300_0000)) == ("forward", 4)
     assert model.counters["vendor_local"][1] == 1
-    assert model.counters["ur_posted"][1] == 2
+    assert model.counters["ur_posted"][1] == 1
+    assert model.history[-5][1].reason.startswith("intx:")
 
 
 # -----------------------------------------------------------------------------

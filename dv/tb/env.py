@@ -22,6 +22,7 @@ UP_RATE       = 126e9 / 8 / 600e6                # bytes per cycle, 26.25
 DN_RATE       = 63e9 / 8 / 600e6                 # bytes per cycle, 13.125
 RESET_CYCLES  = 8
 WATCHDOG      = 200_000
+SLOT_SYNC     = 4                                # two-flop synchronizer and register, with a margin
 
 
 class TestbenchError(AssertionError):
@@ -114,6 +115,7 @@ class Env:
             from model.switch_model import SwitchModel
             self.model = SwitchModel(log=self.log)
             self.model.flush.attach(self)
+            self.model.services.attach(self)
             self.scoreboard = Scoreboard(self.model, log=self.log)
 
         self.rx_log = []
@@ -217,6 +219,24 @@ class Env:
     def set_pauses(self, chance: float, ports=range(NUM_PORTS)):
         for port in ports:
             self.ports[port].source.pause_chance = chance
+
+    # -------------------------------------------------------------------------
+    # Slot signals
+    # -------------------------------------------------------------------------
+    def set_slot(self, port: int, name: str, value: int):
+        """Drive one slot input of a downstream port (attn_button, presence, mrl_open, power_fault)."""
+        getattr(self.dut, f"i_p{port}_{name}").value = value
+        if self.model is not None:
+            self.model.services.slot_input(port, name, value)
+
+    async def slot_settle(self, extra: int = 0):
+        await self.cycles(SLOT_SYNC + extra)
+
+    def slot_outputs(self, port: int) -> tuple:
+        """power_on, attn_ind and power_ind of a downstream port as driven now."""
+        dut = self.dut
+        return tuple(int(getattr(dut, f"o_p{port}_{name}").value)
+                     for name in ("power_on", "attn_ind", "power_ind"))
 
     # -------------------------------------------------------------------------
     # Hooks from the agents

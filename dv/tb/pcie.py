@@ -66,6 +66,9 @@ class CoreLink:
         self.core_ext = [[0, 0] for _ in range(3)]
         self.tx_seq = 0
         self.undecodable = []
+        self.messages = []
+        self.local_credit = [0, 0]
+        self.last_update = None
         self.agent.link.partner = self
         self.agent.link.update_delay = DLLP_DELAY
 
@@ -86,8 +89,13 @@ class CoreLink:
         if dllp.type in DLLP_CLASS:
             self.partner_fc.setdefault(DLLP_CLASS[dllp.type], (dllp.hdr_fc, dllp.data_fc))
         elif dllp.type in UPDATE_CLASS and self.agent.link.up:
-            self.agent.link.schedule_pfc(self.env.cycle + DLLP_DELAY, UPDATE_CLASS[dllp.type],
-                                         dllp.hdr_fc, dllp.data_fc)
+            cls = UPDATE_CLASS[dllp.type]
+            hdr, data = dllp.hdr_fc, dllp.data_fc
+            if cls == 0:
+                self.last_update = (hdr, data)
+                hdr = (hdr + self.local_credit[0]) % HDR_MOD
+                data = (data + self.local_credit[1]) % DATA_MOD if data else 0
+            self.agent.link.schedule_pfc(self.env.cycle + DLLP_DELAY, cls, hdr, data)
 
     # From the link model
     def init_values(self):
@@ -115,6 +123,9 @@ class CoreLink:
         self.other.handle_dllp(dllp)
 
     def tx_tlp(self, data: bytes):
+        if (data[0] & 0x18) == 0x10:
+            self._message(data)
+            return
         try:
             tlp = Tlp.unpack(data)
         except Exception:
@@ -124,11 +135,26 @@ class CoreLink:
         self.tx_seq = (self.tx_seq + 1) & 0xFFF
         cocotb.start_soon(self.other.ext_recv(tlp))
 
+    def _message(self, data: bytes):
+        """Take a message, which cocotbext-pcie cannot unpack, and return its posted credits at once."""
+        self.messages.append(data)
+        length = ((data[2] & 0x3) << 8) | data[3]
+        with_data = bool(data[0] & 0x40)
+        self.local_credit[0] += 1
+        self.local_credit[1] += (length + 3) // 4 if with_data else 0
+        base = self.last_update or self.partner_fc.get(0)
+        if base is not None and base[0] and self.agent.link.up:
+            hdr = (base[0] + self.local_credit[0]) % HDR_MOD
+            data_fc = (base[1] + self.local_credit[1]) % DATA_MOD if base[1] else 0
+            self.agent.link.schedule_pfc(self.env.cycle + DLLP_DELAY, 0, hdr, data_fc)
+
     def link_down(self):
         """Restart the cocotbext-pcie port's data link layer from InitFC."""
         port = self.other
         self.partner_fc = {}
         self.tx_seq = 0
+        self.local_credit = [0, 0]
+        self.last_update = None
         if port is None:
             return
         for state in port.fc_state:
