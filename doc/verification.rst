@@ -59,6 +59,22 @@ the bridges except the sticky counters, and ignores each port's received
 TLPs until its link has come up again. A link that comes up while credits of
 TLPs received on its previous link are still held fails the test.
 
+The model keeps the slot registers of each downstream bridge, the slot inputs
+as the test drives them, the INTx wires of every port and the bridges' own
+interrupts, and reads ``HOTPLUG_EN`` and ``INTX_EN`` from the build options.
+It predicts 64h, 68h, Interrupt Status, Interrupt Disable, Interrupt Line and
+Interrupt Pin in every configuration read, the slot outputs, and one
+Set_Slot_Power_Limit on port k after each rise of its link and each write to
+its 64h. INTx messages on port 0 are not predicted one by one, because a
+message may leave for a state that has already changed and be corrected by
+the next. Each one is checked as a step of a walk instead. It must flip the
+sent state of its wire to a value the aggregate held after the previous flip
+of that wire, and when that value came from an INTx message of port k, every
+posted TLP that port k received before that message must have left port 0
+first. At quiescence the sent state must equal the aggregate. The endpoint
+and root complex adapters take messages, which cocotbext-pcie cannot decode,
+record them and return their credits to the core.
+
 Every simulation has a cycle watchdog, so a hang fails by cycle count. Seeds
 are fixed (``SEED``, default 1).
 
@@ -200,6 +216,23 @@ Module                   Contents
                          three heads queued. A random mix of odd data credits, 4-dword
                          headers and digests held for port 3 until every sender's window
                          and the shared pool are spent, then released
+``test_hotplug``         Slot registers, slot outputs and Interrupt Line and Pin after
+                         reset. Each slot event on every port without its enable, with
+                         it, and with Hot-Plug Interrupt Enable, cleared by RW1C writes.
+                         Slot Control commands by byte lane, Command Completed and its
+                         interrupt, a command that writes one to Command Completed.
+                         Interrupt Disable toggled under a pending interrupt. Data Link
+                         Layer State Changed from link bounces. Set_Slot_Power_Limit on
+                         link-up, suppressed by Auto Slot Power Limit Disable, and on
+                         64h writes. Surprise removal with writes queued for the port,
+                         and insertion. Block reset with inputs held changed
+``test_intx``            Assert and Deassert of every wire of every port and the swizzle.
+                         Four ports on one upstream wire with repeats. A random walk of
+                         200 INTx messages under port 0 backpressure. DMA writes then
+                         an interrupt from every port, the writes leaving first. Bridge
+                         interrupts mixed with endpoint INTx and Interrupt Disable.
+                         Link-down with wires asserted, and a link bounce of port 2 in
+                         mid-traffic
 ======================== ===============================================================
 
 4. Targets
