@@ -60,20 +60,22 @@ async def test_hp_registers_at_reset(dut):
         assert all(env.slot_outputs(port) == (1, 0b11, 0b01) for port in DOWN_PORTS), "outputs at reset"
 
     for index in range(5):
-        for register in (regs.REG_CMD_STATUS, regs.REG_INT_BRCTL, regs.REG_EXP_HEADER, regs.REG_SLOT_CAP,
-                         regs.REG_SLOT_CTL):
+        for register in (regs.REG_CMD_STATUS, regs.REG_INT_BRCTL, regs.REG_EXP_HEADER, regs.REG_SLOT_CAP):
             value = await read_register(env, index, register)
             if register == regs.REG_SLOT_CAP and index:
                 assert value == (regs.slot_capabilities(index) if hotplug else 0), \
                     f"bridge {index} 64h read {value:#010x}"
-            if register == regs.REG_SLOT_CTL and index:
-                wanted = (CTL_RESET | ST_DLLSC | ST_PD_STATE) if hotplug else 0
-                assert value == wanted, f"bridge {index} 68h read {value:#010x}, expected {wanted:#010x}"
 
     # Interrupt Line keeps a value only where Interrupt Pin is 01h
     for index in range(5):
         await write_register(env, index, regs.REG_INT_BRCTL, 0x5A, first_be=0x1)
         await read_register(env, index, regs.REG_INT_BRCTL)
+
+    # Only the link-up is a slot event after reset
+    for index in range(5):
+        value = await read_register(env, index, regs.REG_SLOT_CTL)
+        wanted = (CTL_RESET | ST_DLLSC | ST_PD_STATE) if hotplug and index else 0
+        assert value == wanted, f"bridge {index} 68h read {value:#010x}, expected {wanted:#010x}"
     await finish(env)
 
 

@@ -11,7 +11,7 @@ from model import tlp_build as build
 from model.harness import bring_up, check_credits, expect_outcome, inject
 from model.hotplug import CTL_ABP_EN, CTL_DLLSC_EN, CTL_HPIE, CTL_RESET, ST_DLLSC, upstream_wire
 from tb.slots import (
-    DOWN_PORTS, assert_code, bounce, clear_slot_status, code_name, deassert_code, expect_intx, interrupt_status,
+    DOWN_PORTS, assert_code, bounce, check_outputs, clear_slot_status, code_name, deassert_code, expect_intx, interrupt_status,
     intx, intx_sent, quiet, read_register, read_slot, send_intx, services, set_interrupt_disable, slot_control,
 )
 
@@ -265,4 +265,43 @@ async def test_intx_link_bounce_traffic(dut):
         for wire in range(4):
             env.send(port, intx(port, wire, 0))
     await quiet(env)
+    await finish(env)
+
+
+@cocotb.test()
+async def test_intx_upstream_link_down(dut):
+    """The upstream link-down reset clears wires, sent state and slot registers without a Deassert."""
+    env = await bring_up(dut)
+    for port in DOWN_PORTS:
+        await slot_control(env, port, CTL_RESET | CTL_ABP_EN | CTL_HPIE | (0b01 << 6))
+        await send_intx(env, port, 3, 1)
+    env.set_slot(1, "attn_button", 1)
+    await env.slot_settle()
+    env.set_slot(1, "attn_button", 0)
+    await quiet(env)
+    start = len(env.received(0))
+
+    link = env.ports[0].link
+    link.hold_down = True
+    await env.wait_until(lambda: not link.up, 100, "upstream link down")
+    await env.cycles(40)
+    link.hold_down = False
+    await env.wait_link_up(limit=5000)
+    await env.cycles(4)
+    check_outputs(env)
+    for write in build.setup_writes():
+        env.send(0, write)
+    await quiet(env)
+    expect_intx(env, start, [], "after the upstream link-down reset")
+
+    # The wires start again from clear
+    start = len(env.received(0))
+    await send_intx(env, 2, 0, 1)
+    await quiet(env)
+    await send_intx(env, 2, 0, 0)
+    await quiet(env)
+    expect_intx(env, start, [assert_code(2, 0), deassert_code(2, 0)], "wire after the core reset")
+    for port in DOWN_PORTS:
+        assert await interrupt_status(env, port) == 0, f"port {port}: Interrupt Status after the core reset"
+        await read_slot(env, port)
     await finish(env)
