@@ -172,5 +172,8 @@ async def test_initial_advertisement(dut):
         report(dut._log, f"initfc_port{port}", seen, expected, passed, unit="credits")
         if not passed:
             failures.append(f"port {port}: {seen}")
+
+    # Each downstream link-up sends a Set_Slot_Power_Limit that the model awaits
+    await env.drain(limit=5000)
     env.finish()
     assert not failures, "initial advertisement differs: " + ", ".join(failures)
