@@ -231,8 +231,9 @@ Module                   Contents
                          200 INTx messages under port 0 backpressure. DMA writes then
                          an interrupt from every port, the writes leaving first. Bridge
                          interrupts mixed with endpoint INTx and Interrupt Disable.
-                         Link-down with wires asserted, and a link bounce of port 2 in
-                         mid-traffic
+                         Link-down with wires asserted, a link bounce of port 2 in
+                         mid-traffic, and the upstream link-down reset with wires and a
+                         bridge interrupt asserted
 ======================== ===============================================================
 
 4. Targets
