@@ -199,7 +199,7 @@ module csw_ingress_decode
         MSG_RT_RC:    kind = (svc_code && (msg_code != MSG_PM_PME)) ? RK_UR : RK_TO_RC;
         MSG_RT_ADDR:  kind = svc_code ? RK_UR : RK_MSG_ADR;
         MSG_RT_ID:    kind = svc_code ? RK_UR : RK_ID;
-        MSG_RT_BCAST: kind = ((PORT_ID != 0) && vdm_type1) ? RK_SILENT : RK_UR;
+        MSG_RT_BCAST: kind = ((PORT_ID == 0) || vdm_type1) ? RK_SILENT : RK_UR;
         MSG_RT_LOCAL: kind = (vdm_type1 || local_ok) ? RK_SILENT : RK_UR;
         MSG_RT_GATH:  kind = gather_ok ? RK_SILENT : RK_UR;
         default:      kind = RK_UR;
@@ -499,15 +499,22 @@ module csw_ingress_decode
     o_info.sys_err = sys_err;
     o_info.req_id  = {hdr_byte(i_hdr, 4), hdr_byte(i_hdr, 5)};
     o_info.tag     = hdr_byte(i_hdr, 6);
+    // A message is posted and never answered, so its Requester ID and Tag
+    // fields carry the port services event to the decision instead
+    if (is_msg) begin
+      o_info.tag[2:0] = svc;
+      if (PORT_ID == 0) begin
+        o_info.req_id[9:0] = i_power;
+      end else begin
+        o_info.tag[4:3] = msg_code[1:0];
+      end
+    end
     o_info.tag9    = hdr_byte(i_hdr, 1)[7];
     o_info.tag8    = hdr_byte(i_hdr, 1)[3];
     o_info.tc      = tc;
     o_info.attr    = {hdr_byte(i_hdr, 1)[2], hdr_byte(i_hdr, 2)[5:4]};
     o_info.cpl_bus = (PORT_ID == 0) ? i_bridge_cfg[0].pri_bus : i_bridge_cfg[0].sec_bus;
     o_info.bcast   = (PORT_ID == 0) && is_msg && (msg_route == MSG_RT_BCAST);
-    o_info.svc     = svc;
-    o_info.intx    = (PORT_ID != 0) ? msg_code[1:0] : 2'd0;
-    o_info.power   = (PORT_ID == 0) ? i_power : 10'd0;
   end
 
   // ===========================================================================
