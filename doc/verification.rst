@@ -60,10 +60,9 @@ TLPs until its link has come up again. A link that comes up while credits of
 TLPs received on its previous link are still held fails the test.
 
 The model makes one expected copy of a broadcast from port 0 for each
-downstream port whose link is up when the broadcast's last beat is taken. The
-core admits it a few cycles later, or later still when it waits for the
-replication reserve, so tests change no link while a broadcast is on its
-way. Each copy is a posted
+downstream port whose link is up when the broadcast's last beat is taken,
+where the core takes the link states with the header beat, so tests change
+no link while a broadcast is on its way. Each copy is a posted
 TLP of port 0 with the broadcast's place in port 0's arrival order, so the
 scoreboard orders it as a forwarded write, and port 0's credits come back
 with one of the copies only. The model keeps the set of ports awaiting a
@@ -72,6 +71,22 @@ checks the fields the interface specification names for that message (Fmt,
 Type, TC, attributes, Length, Requester ID and code) and leaves the Tag and
 bytes 8 to 15 open, because the specification does not give them. Captured
 Slot Power Limit is kept in the upstream bridge's register model.
+
+The model keeps the slot registers of each downstream bridge, the slot inputs
+as the test drives them, the INTx wires of every port and the bridges' own
+interrupts, and reads ``HOTPLUG_EN`` and ``INTX_EN`` from the build options.
+It predicts 64h, 68h, Interrupt Status, Interrupt Disable, Interrupt Line and
+Interrupt Pin in every configuration read, the slot outputs, and one
+Set_Slot_Power_Limit on port k after each rise of its link and each write to
+its 64h. INTx messages on port 0 are not predicted one by one, because a
+message may leave for a state that has already changed and be corrected by
+the next. Each one is checked as a step of a walk instead. It must flip the
+sent state of its wire to a value the aggregate held after the previous flip
+of that wire, and when that value came from an INTx message of port k, every
+posted TLP that port k received before that message must have left port 0
+first. At quiescence the sent state must equal the aggregate. The endpoint
+and root complex adapters take messages, which cocotbext-pcie cannot decode,
+record them and return their credits to the core.
 
 Every simulation has a cycle watchdog, so a hang fails by cycle count. Seeds
 are fixed (``SEED``, default 1).
@@ -257,6 +272,24 @@ Module                   Contents
                          vendor-defined Type 1 broadcast from below discarded without an
                          error. An upstream link-down during a gathering: no PME_TO_Ack
                          for the later acks, and 54h back at 0
+``test_hotplug``         Slot registers, slot outputs and Interrupt Line and Pin after
+                         reset. Each slot event on every port without its enable, with
+                         it, and with Hot-Plug Interrupt Enable, cleared by RW1C writes.
+                         Slot Control commands by byte lane, Command Completed and its
+                         interrupt, a command that writes one to Command Completed.
+                         Interrupt Disable toggled under a pending interrupt. Data Link
+                         Layer State Changed from link bounces. Set_Slot_Power_Limit on
+                         link-up, suppressed by Auto Slot Power Limit Disable, and on
+                         64h writes. Surprise removal with writes queued for the port,
+                         and insertion. Block reset with inputs held changed
+``test_intx``            Assert and Deassert of every wire of every port and the swizzle.
+                         Four ports on one upstream wire with repeats. A random walk of
+                         200 INTx messages under port 0 backpressure. DMA writes then
+                         an interrupt from every port, the writes leaving first. Bridge
+                         interrupts mixed with endpoint INTx and Interrupt Disable.
+                         Link-down with wires asserted, a link bounce of port 2 in
+                         mid-traffic, and the upstream link-down reset with wires and a
+                         bridge interrupt asserted
 ======================== ===============================================================
 
 4. Targets

@@ -46,6 +46,10 @@ MODULE_COST = {
     "test_rc_enum": 60,
     "test_err_report": 150,
     "test_link_down": 120,
+    "test_hotplug": 60,
+    "test_intx":    60,
+    "test_broadcast": 90,
+    "test_pm_msgs": 60,
 }
 
 # Small output files and -O1 keep the C++ build parallel and short, because the
