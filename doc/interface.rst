@@ -156,7 +156,9 @@ checked or generated.
 ``rx_ready`` is low while ``i_rst_n`` is low, while ``link_up`` is low and
 while ``link_enable`` is low. Beats offered then are not transferred. A TLP in
 mid-reception when ``link_up`` falls is abandoned. ``tx_valid`` is low while
-``link_up`` is low.
+``link_up`` is low. A beat offered on ``tx_valid`` may be withdrawn in the
+cycle ``link_enable`` falls (Link Disable), because the link layer then
+discards its transmit state, and the TLP is flushed as at a link-down.
 
 The core never withholds ``rx_ready`` for more than a bounded time while
 credits are respected: the receive path accepts one beat per cycle, including

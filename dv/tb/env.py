@@ -83,7 +83,7 @@ class PortAgent:
             why = "in reset" if in_reset else "with link_up low"
             self.env.error(f"port {self.port}: rx_ready high {why} in cycle {cycle}")
         self.source.sample(cycle)
-        self.sink.sample(cycle, self.link.up, in_reset)
+        self.sink.sample(cycle, self.link.up, in_reset, enabled=bool(self.link.link_enable.read()))
         self.link.sample(cycle)
 
 

@@ -278,9 +278,10 @@ class StreamSink:
         self.ready_now = int(ready)
         self.ready.set(self.ready_now)
 
-    def sample(self, cycle: int, link_up: bool, in_reset: bool = False):
-        # Reset and link-down end a stalled beat legally
-        if in_reset or not link_up:
+    def sample(self, cycle: int, link_up: bool, in_reset: bool = False, enabled: bool = True):
+        # Reset, link-down and a low link_enable end a stalled beat legally,
+        # because the link layer then discards its transmit state
+        if in_reset or not link_up or not enabled:
             self.stalled = None
         if not self.valid.read():
             if self.stalled is not None:
