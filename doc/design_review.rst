@@ -12,7 +12,10 @@ added the findings numbered SR-1 to SR-5. Findings made by measurement after
 the RTL was written are numbered IR-1 onward. The area and timing
 restructure of the store, queues, flow control, ingress and egress was
 reviewed the same way before its design work, and its findings are numbered
-AR-01 to AR-05. The last column names the test or
+AR-01 to AR-05. The port services were reviewed the same way before their
+design work, from the requirements, the plan and the interface
+specification's port services section, and those findings are numbered PS-01
+to PS-13. The last column names the test or
 run that covers each finding, or says what is still missing. Severity is
 critical (data loss, hang or a missed target by design), major (a wrong result
 in a reachable case) or minor.
@@ -51,7 +54,10 @@ The findings are listed in the following table.
      - Ingress 0 writes one full copy per downstream port with link up, from
        a 51-cell replication reserve, and enqueues them as posted TLPs from
        port 0 before its next TLP.
-     - Not built yet (port services). The reserve is in the cell budget.
+     - ``test_broadcast`` (a broadcast followed at once by writes and reads to
+       every port with the ordering scoreboard, vendor-defined broadcasts with
+       no data, 4 and 512 bytes, the reserve filled on a starved port); ingress
+       unit cases for every link mask and chain.
    * - DR-03
      - Two reads to one endpoint: the second enqueue wrote the descriptor slot
        that the dequeue of the first was reading, stranding the second read or
@@ -152,8 +158,8 @@ The findings are listed in the following table.
        minimum build cannot be 15% smaller.
      - major
      - No fix without padding. The figure is reported as measured.
-     - ``make synth`` on both builds. The minimum build is not smaller yet,
-       because the port services it removes are not built.
+     - ``make synth`` and ``make size`` on both builds. The minimum build is
+       about 2% smaller in both, a listed miss.
    * - SR-1
      - After a link bounce, the credits of old TLPs still stored were returned
        to the new link on top of its InitFC, so the partner held credits that
@@ -337,3 +343,100 @@ The findings are listed in the following table.
        and a header waiting in the beat register holds the flush of the
        ports it saw up.
      - ``test_link_down_starved_returns_at_once``.
+   * - PS-01
+     - A broadcast whose Length exceeds Max_Payload_Size (up to 1024 dwords)
+       needed more reserve than 51 cells and would wait at port 0 forever.
+     - critical
+     - A broadcast longer than 512 bytes takes no reserve and is dropped as
+       malformed.
+     - Ingress unit case of malformed broadcasts; ``test_broadcast`` (above
+       Max_Payload_Size and wrong Length).
+   * - PS-02
+     - A broadcast waiting for the reserve holds port 0 and the flush of a
+       port that fell meanwhile while a port holding an earlier copy is
+       starved.
+     - major
+     - None in this design: the copies keep the header's snapshot, as every
+       TLP does (IR-7). Listed as a limitation.
+     - ``test_broadcast`` (reserve full on a starved port, blocking port's
+       link falling during the wait).
+   * - PS-03
+     - A port whose link fell before its PME_Turn_Off mark was set stayed
+       awaited, so no PME_TO_Ack was ever sent.
+     - major
+     - Marks are a level rule: cleared and not set while the link is down.
+     - ``csw_svc`` unit cases; ``test_pm_msgs`` (link-down in place of an
+       ack, copy stuck on a starved port).
+   * - PS-04
+     - A PME_Turn_Off decided while the previous PME_TO_Ack waited for the
+       writer was answered by that stale offer, or never.
+     - major
+     - The owed flag clears when the offer is chosen, so the later
+       Turn_Off sets it again and gets its own PME_TO_Ack. A Turn_Off mark
+       wins over an ack in the same cycle.
+     - ``csw_svc`` unit cases; ``test_pm_msgs`` (three Turn_Offs back to
+       back with port 0's egress held).
+   * - PS-05
+     - A bridge's own interrupt cleared with its port's wires while the link
+       was down, so an adapter inserted into an empty slot raised nothing.
+     - major
+     - The own interrupt is ORed in beside the message wires and does not
+       depend on the link.
+     - ``test_intx`` (bridge interrupts); ``test_hotplug`` (insertion).
+   * - PS-06
+     - Set_Slot_Power_Limit messages written for an idle or starved port
+       used up the local writer's 8 cells and blocked error and INTx
+       messages.
+     - major
+     - One message per port in the store at most, cleared by the local return
+       of that port; none is requested while the link is down.
+     - ``csw_svc`` unit cases (local returns at random delays);
+       ``test_hotplug`` (64h writes).
+   * - PS-07
+     - cocotbext-pcie 0.2.16 lists PME_TO_Ack as 1Ah, against 1Bh in the
+       base specification, and decodes no message header.
+     - major
+     - 1Bh is used, and the interface specification says so. The testbench
+       adapters record messages themselves.
+     - ``test_pm_msgs``.
+   * - PS-08
+     - Synchronizers restarting after reset set change bits and
+       Set_Slot_Power_Limit for pins and links that were already high.
+     - major
+     - Every edge detector, the link edges included, settles for three
+       cycles after reset.
+     - ``csw_svc`` unit cases; ``test_hotplug`` (block reset with inputs
+       held).
+   * - PS-09
+     - INTx on port 0 and the Traffic Class check of these messages were
+       neither built nor listed.
+     - minor
+     - Listed in the interface specification (section 11.7), because
+       cocotbext-pcie implements neither.
+     - ``test_pm_msgs`` (INTx on port 0 unsupported).
+   * - PS-10
+     - The minimum build kept the writer's MsgD path and the ingress INTx
+       event fields.
+     - minor
+     - They are fed by constants in the minimum build and vanish when the
+       flow flattens the design. ``make size`` keeps the hierarchy and
+       counts them.
+     - ``make synth`` on both builds.
+   * - PS-11
+     - In the minimum build ``power_on`` was held low, which would leave every
+       slot of a board wired for the default build unpowered.
+     - minor
+     - The outputs hold Slot Control's reset values (power on).
+     - ``csw_svc`` unit case on the minimum build.
+   * - PS-12
+     - A Slot Control write accepted in the cycle of an upstream link-down
+       shows on the slot outputs for one cycle.
+     - minor
+     - None. Stated in the interface specification (section 11.7).
+     - Not tested.
+   * - PS-13
+     - The cell budget did not count the port 0 lookahead.
+     - minor
+     - The shared pool is 203 cells, which still holds its 11 growth steps
+       (design specification, section 5).
+     - Store unit test with the lookahead.

@@ -5,8 +5,10 @@ is the upstream port (Gen5 x4 on a 256-bit TLP stream) and ports 1 to 4 are the
 downstream ports (Gen4 x4 on 128-bit streams). Every TLP is received whole into
 a shared 32 KiB TLP store, decided, queued per egress port and class with
 PCI Express ordering, and sent when the link partner has credits. Each virtual
-bridge has its own Type 1 configuration space. The data link layers and their
-clock crossings lie outside the core.
+bridge has its own Type 1 configuration space. The port services add hot-plug
+slots, INTx virtual wires, power management messages and the broadcast of
+messages from the root complex. The data link layers and their clock crossings
+lie outside the core.
 
 ## 1. Block Diagram
 
@@ -17,7 +19,9 @@ The data path and the control paths between the units are shown below.
                   |  |                             ^                        ^
                   |  +--enqueue--> csw_queue ------+--heads, eligibility----+
                   +--configuration request--> csw_cfg --completion--> csw_err (local writer)
-                                                                        |--> csw_store, csw_queue
+                  |                               ^  slot registers       ^     |--> csw_store, csw_queue
+                  +--local message events--> csw_svc --generated messages-+
+ slot pins <--> csw_svc
  csw_fc --credit limits, UpdateFC--> link layer --partner InitFC/UpdateFC--> csw_fc --> csw_egress
  csw_cfg --windows, bus numbers, enables--> csw_ingress[0..4]
 ```
@@ -74,6 +78,22 @@ The following is built and tested.
   link-enable stays low until every TLP of the old link has left, so the new
   link starts from InitFC alone. The upstream link going down resets the core
   except the sticky registers and requests a hot reset of ports 1 to 4.
+- Port services (`csw_svc`): with `HOTPLUG_EN=1`, the slot capability,
+  control and status registers of the four downstream bridges, synchronized
+  slot inputs (attention button, presence detect, MRL sensor, power fault),
+  slot outputs (power controller, attention and power indicators), Command
+  Completed, Data Link Layer State Changed, slot events raising the bridge's
+  own INTA, and Set_Slot_Power_Limit sent at link-up. With `INTX_EN=1`,
+  Assert_INTx and Deassert_INTx from ports 1 to 4 and the bridges' own
+  interrupts kept as virtual wires, swizzled by device number, ORed and sent
+  upstream on each change, behind the posted writes that preceded them. In
+  every build: broadcast messages from the root complex (PME_Turn_Off,
+  vendor-defined with and without data) copied by ingress 0 to every
+  downstream port with link up from a 51-cell replication reserve and
+  ordered as posted TLPs of port 0, PME_TO_Ack gathered into one, PM_PME
+  forwarded, and Set_Slot_Power_Limit captured by the upstream bridge. The
+  minimum build (`HOTPLUG_EN=0 INTX_EN=0`) keeps only the power management
+  part of `csw_svc` (83 cells).
 
 The interface specification (`doc/interface.rst`) gives every port, the
 stream and flow-control contracts, reset and link-down behaviour, routing and
@@ -127,7 +147,9 @@ after the `make size` table of that build. It needs `FLOW_HOME`, takes about
 20 minutes per build, and is not part of CI.
 
 CI runs `.ci/run`, which installs the Python packages of
-`dv/requirements.txt` and runs `make lint test elab mutants`.
+`dv/requirements.txt` and runs `make lint test test-minimum elab mutants`.
+`make test-minimum` is `make test BUILD="-GHOTPLUG_EN=0 -GINTX_EN=0"`, the
+whole suite on the minimum build.
 
 The tools used are listed in the following table.
 
@@ -197,11 +219,18 @@ no known data corruption or hang.
   240-cycle credit loop and the base specification's minimum advertisement on
   every port, the two throughput targets need about 760 cells of 32 bytes from
   link-up, and 16 KiB is 512 cells (design review record, DR-12).
-- The port services are not built: hot-plug slots, INTx aggregation,
-  broadcast and gathered messages, and PM and slot power messages. Such
-  messages are discarded as unsupported. `INTX_EN` changes only the bridges'
-  Interrupt Pin register yet, and `HOTPLUG_EN` only the Slot Implemented bit
-  and the Physical Slot Number. The slot registers read zero.
+- The minimum build is only about 2% smaller than the default build, against
+  the 15% target, in both counts (table above). The hot-plug and INTx logic
+  that it removes is about 1,400 cells of a 73,600-cell design (design review
+  record, DR-13). Nothing was padded to reach the figure.
+- A broadcast waiting for the replication reserve holds port 0, and holds
+  back the flush of a port whose link falls meanwhile, for as long as a port
+  holding an earlier copy withholds posted credits (interface specification,
+  section 11.6).
+- `csw_svc` has no row in the mutant table. The 30 rows were drawn before the
+  unit existed, and later draws only replace rows whose line is gone. Its unit
+  testbench was checked against four hand-planted faults, which is not a
+  mutant run.
 - The default build is 70,186 cells in the hierarchical count of `make size`
   against the 45,000-cell target. `make synth` was last run before the
   configuration space, the error reporting and the link-down flush were
