@@ -283,8 +283,8 @@ def drop_after_tx_beats(env, port: int, beats: int, stalled: bool = False) -> di
     original = sink.sample
     state = {"cycle": -1, "beats": 0}
 
-    def sample(cycle, link_up, in_reset=False):
-        original(cycle, link_up, in_reset)
+    def sample(cycle, link_up, in_reset=False, enabled=True):
+        original(cycle, link_up, in_reset, enabled)
         if state["cycle"] >= 0 or not link_up:
             return
         taken = len(sink.parts) if sink.parts is not None else 0

@@ -204,10 +204,10 @@ async def paired_returns(dut, env, name: str, cycles: int, drop_every: int = 0, 
         sink = env.ports[port].sink
         original = sink.sample
 
-        def sample(cycle, link_up, in_reset=False, sink=sink, port=port, original=original):
+        def sample(cycle, link_up, in_reset=False, enabled=True, sink=sink, port=port, original=original):
             if sink.parts is not None and sink.ready_now and not sink.valid.read():
                 bubbles[port] += 1
-            original(cycle, link_up, in_reset)
+            original(cycle, link_up, in_reset, enabled)
         sink.sample = sample
 
     # Posted credits returned to port 0, as the model releases them and as the core's limit shows them
