@@ -51,4 +51,6 @@ export CORE_UTILIZATION    = 40
 export CORE_ASPECT_RATIO   = 1
 export CORE_MARGIN         = 2
 export PLACE_DENSITY       = 0.60
-export MACRO_PLACE_HALO    = 2 2
+# A halo of 2 um left a channel between macros that the power grid could not
+# strap (PDN-0179) in the default build, so the macros are kept 5 um apart
+export MACRO_PLACE_HALO    = 5 5
