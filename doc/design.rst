@@ -1131,11 +1131,11 @@ in the following table.
 =============== ======= ======== =================================================
 Unit            Budget  Measured Largest parts
 =============== ======= ======== =================================================
-``csw_ingress`` 10,000  27,525   Window comparator sets, about 420 cells per
+``csw_ingress`` 10,000  29,190   Window comparator sets, about 420 cells per
                                  reachable bridge and four per port (about 8,600);
                                  write-buffer lanes sized for one-beat TLPs in
                                  every cycle; pipeline occupancy for the flush
-``csw_store``   10,000  11,055   768 read-data flops, the read and write
+``csw_store``   10,000  11,217   768 read-data flops, the read and write
                                  multiplexers of four banks, the pair picks
 ``csw_egress``  7,500   11,810   Cell buffers (four 256-bit entries on port 0,
                                  five 128-bit halves and the upper-half register
@@ -1145,19 +1145,21 @@ Unit            Budget  Measured Largest parts
                                  (660 flops), the stamp stage
 ``csw_fc``      3,000   6,330    Partner limits and consumed counts, 40 bits per
                                  class and port; receive occupancy for the flush
-``csw_cfg``     5,500   4,364    Five Type 1 headers with the PM, PCI Express and
+``csw_cfg``     5,500   4,611    Five Type 1 headers with the PM, PCI Express and
                                  vendor-specific capabilities, one offset decode
-``csw_err``     1,500   2,270    Local writer (about 1,000), 18 sticky 16-bit
+``csw_err``     1,500   2,376    Local writer (about 1,000), 18 sticky 16-bit
                                  counters (about 830), flush sequencing
 ``csw_rst``     \-      39       Core reset hold
-``csw_svc``     2,500   1,154    Four slot blocks with synchronizers, INTx
+``csw_svc``     2,500   1,213    Four slot blocks with synchronizers, INTx
                                  wires, message choice (83 in the minimum build)
-Total           45,000  70,186
+Top glue        \-      60       Broadcast and local return decode
+Total           45,000  73,629
 =============== ======= ======== =================================================
 
-The flat figure of ``make synth`` for the default build is 117,603
+The flat figure of ``make synth`` for the default build is 126,569
 standard cells with 4 fakeram7_256x256 and 16 fakeram7_256x32 macros, and
-116,083 for the minimum build. Both miss the target. The restructure took
+125,963 for the minimum build, whose hot-plug and INTx logic is gone after
+flattening. Both miss the target. The restructure took
 the design from 158,390 cells in the same hierarchical count. The ingress
 misses by the most, because every port compares the windows of four bridges
 at full width in each TLP's decode, and sharing that work among ports would
@@ -1169,7 +1171,7 @@ port input feeds a register through little logic and every output comes from
 a flop. The egress registers ``i_link_up`` before its launch decision, the
 queue takes enqueues on registered state and stamps them one cycle later, and
 ``i_deq`` only gates register loads. The worst setup slack at the slow corner
-after floorplan is +256 ps in the default build and +247 ps in the minimum
+after floorplan is +216 ps in the default build and +275 ps in the minimum
 build (``make synth``). Hold is not checked before the clock tree is built.
 
 11. Port Services

@@ -185,30 +185,31 @@ The figures below are printed by the make target named beside them.
 | Mutants killed                                            | 30, at most 2 waived | 28 killed, 1 proved equivalent (M06), 1 waived (M52) | `make mutants` |
 | Ordering message model                                    | pass          | pass, 2,800,318 states   | `make model`  |
 | Ordering pipeline model                                   | pass          | pass, 1,455,186 states   | `make model`  |
-| Cells per unit, hierarchical count, default build         | under 45,000 in all | 70,186 (table below) | `make size` |
-| Same, minimum build                                       | 15% below default | 70,173 (0.02% smaller) | `make size` |
-| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 117,603 (before the configuration and containment work) | `make synth` |
-| Standard cells, minimum build                             | 15% below default | 116,083 (1.3% smaller, same) | `make synth` |
-| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +256 ps (same) | `make synth` |
-| Same, minimum build                                       | 0 ps or more  | +247 ps (same)           | `make synth`  |
+| Cells per unit, hierarchical count, default build         | under 45,000 in all | 73,629 (table below) | `make size` |
+| Same, minimum build                                       | 15% below default | 72,224 (1.9% smaller) | `make size` |
+| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 126,569 | `make synth` |
+| Standard cells, minimum build                             | 15% below default | 125,963 (0.5% smaller) | `make synth` |
+| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +216 ps | `make synth` |
+| Same, minimum build                                       | 0 ps or more  | +275 ps                  | `make synth`  |
 
 The hierarchical count of `make size` per unit is listed in the following
 table against the unit's share of the area target (design specification,
-section 10). The minimum build differs only by 13 cells of the configuration
-space, because the port services that it removes are not built yet.
+section 10). The minimum build differs in `csw_svc` (83 cells) and
+`csw_cfg` (4,336 cells).
 
 | Unit          | Share   | Cells  |
 |---------------|---------|--------|
-| `csw_ingress` | 10,000  | 27,525 |
-| `csw_store`   | 10,000  | 11,055 |
+| `csw_ingress` | 10,000  | 29,190 |
+| `csw_store`   | 10,000  | 11,217 |
 | `csw_egress`  | 7,500   | 11,810 |
 | `csw_queue`   | 4,000   | 6,783  |
 | `csw_fc`      | 3,000   | 6,330  |
-| `csw_cfg`     | 5,500   | 4,364  |
-| `csw_err`     | 1,500   | 2,270  |
+| `csw_cfg`     | 5,500   | 4,611  |
+| `csw_err`     | 1,500   | 2,376  |
 | `csw_rst`     | -       | 39     |
-| `csw_svc`     | 2,500   | not built |
-| Total         | 45,000  | 70,186 |
+| `csw_svc`     | 2,500   | 1,213  |
+| Top glue      | -       | 60     |
+| Total         | 45,000  | 73,629 |
 
 ## 5. Known Issues
 
@@ -231,22 +232,20 @@ no known data corruption or hang.
   unit existed, and later draws only replace rows whose line is gone. Its unit
   testbench was checked against four hand-planted faults, which is not a
   mutant run.
-- The default build is 70,186 cells in the hierarchical count of `make size`
-  against the 45,000-cell target. `make synth` was last run before the
-  configuration space, the error reporting and the link-down flush were
-  built, and gave 117,603 standard cells then (67,913 in `make size`). It was
-  not run on this RTL. The misses by unit are the ingress (27,525 against
+- The default build is 73,629 cells in the hierarchical count of `make size`
+  and 126,569 standard cells in `make synth`, against the 45,000-cell
+  target. The misses by unit are the ingress (29,190 against
   10,000: the window comparator sets of four bridges per port, about 8,600,
-  and write-buffer lanes sized for one-beat TLPs in every cycle), the egress
+  write-buffer lanes sized for one-beat TLPs in every cycle, and about 1,400
+  cells of broadcast copy logic in port 0), the egress
   (11,810 against 7,500: cell buffers of about 7,400 that cover the read
   latency at the link rates), the queue (6,783 against 4,000), flow control
   (6,330 against 3,000: partner counters of 40 bits per class), the error
-  unit (2,270 against 1,500: the 18 sticky 16-bit counters fixed by the
+  unit (2,376 against 1,500: the 18 sticky 16-bit counters fixed by the
   register map, about 830, and the local writer, about 1,000) and the store
-  (11,055 against 10,000). The flow's count is higher than the hierarchical
+  (11,217 against 10,000). The flow's count is higher than the hierarchical
   one because flops with enables and multiplexers take two or three ASAP7
-  cells and ABC adds fanout buffers. The minimum build is 13 cells smaller
-  rather than 15%, because the port services it removes are not built yet.
+  cells and ABC adds fanout buffers.
 - Four endpoints writing 512-byte posted writes upstream together fill about
   88% of the upstream link, and port 4 gets about half of an equal share
   (`test_dma_write_four_ports`, a listed known failure). The shared pool
