@@ -93,7 +93,14 @@ are fixed (``SEED``, default 1).
 
 The three hardest units have their own testbenches with their own reference
 models: ``csw_store``, ``csw_queue`` and ``csw_egress``. ``csw_ingress``,
-``csw_fc``, ``csw_cfg`` and ``csw_err`` have smaller unit tests.
+``csw_fc``, ``csw_cfg`` and ``csw_err`` have smaller unit tests. ``csw_svc``
+has a unit testbench with a cycle model of its own, run on all four
+combinations of ``HOTPLUG_EN`` and ``INTX_EN``: every slot event with every
+enable, RW1C against events, Command Completed, the slot outputs, INTx from
+several ports with the swizzle, link-down while a request waits, bridge
+interrupts under Interrupt Disable, PME_TO_Ack gathering and
+Set_Slot_Power_Limit with local returns at random delays, under random
+backpressure from the local writer.
 
 2. Invariants
 =============
