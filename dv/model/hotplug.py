@@ -283,7 +283,8 @@ class PortServices:
 
     def outputs(self, port):
         slot = self.slots.get(port)
-        return slot.outputs() if slot is not None else (0, 0, 0)
+        # Without hot-plug the outputs hold Slot Control's reset values
+        return slot.outputs() if slot is not None else (1, 0b11, 0b01)
 
     # -------------------------------------------------------------------------
     # Set_Slot_Power_Limit
