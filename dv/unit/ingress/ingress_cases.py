@@ -12,6 +12,9 @@ from cocotbext.pcie.core.utils import PcieId
 
 from unit_run import BRIDGE_CFG, CFG_REQ, DESC, LINK, pack, unpack
 
+# Cycle watchdog of every wait on the design
+WAIT_LIMIT = 20_000
+
 # -----------------------------------------------------------------------------
 # Figures from the specification
 # -----------------------------------------------------------------------------
@@ -246,8 +249,10 @@ class IngressEnv:
         """Drop link-up once after_beats beats of the queued TLP have been taken."""
         dut = self.dut
         queued = len(self.beats)
+        waited = 0
         while queued - len(self.beats) < after_beats:
             await RisingEdge(dut.i_clk)
+            waited = self.watchdog(waited, "beats before the link cut")
         await FallingEdge(dut.i_clk)
         self.link = False
         dut.i_rx_valid.value = 0
@@ -260,9 +265,17 @@ class IngressEnv:
         dut.i_port_up.value = (1 << PORTS) - 1
         self.link = True
 
+    def watchdog(self, waited: int, what: str) -> int:
+        """Count one cycle of a wait, and fail the case once it has gone on too long."""
+        if waited >= WAIT_LIMIT:
+            raise AssertionError(f"watchdog: {what} not seen in {WAIT_LIMIT} cycles")
+        return waited + 1
+
     async def idle(self, cycles: int = 30):
+        waited = 0
         while self.beats:
             await RisingEdge(self.dut.i_clk)
+            waited = self.watchdog(waited, "queued beats taken")
         for _ in range(cycles):
             await RisingEdge(self.dut.i_clk)
 
@@ -663,8 +676,10 @@ async def test_link_down_after_whole_tlp(dut):
     kept = [wire(mwr(mem_addr(target) + 0x40 + 0x10 * i, 1, tag=8 + i)) for i in range(5)]
     for item in kept:
         env.send(item)
+    waited = 0
     while len(env.beats) > 1:
         await RisingEdge(dut.i_clk)
+        waited = env.watchdog(waited, "beats taken")
     down = cocotb.start_soon(env.cut_link(1, down_cycles=40))
     for _ in range(12):
         await RisingEdge(dut.i_clk)
@@ -1030,8 +1045,10 @@ def vendor_broadcast(length_dw: int, tag: int) -> bytes:
 
 async def settle(env, cycles: int = 60):
     await env.idle(cycles)
+    waited = 0
     while env.repl_out and not env.repl_hold:
         await RisingEdge(env.dut.i_clk)
+        waited = env.watchdog(waited, "copies returned")
 
 
 def check_copies(env, enq, data, mask, failures, what):
