@@ -20,7 +20,8 @@ The units are listed in the following table.
 Unit            Instances Job
 =============== ========= ======================================================
 ``csw_ingress`` 5         Receive pipeline, header parse, malformed checks,
-                          routing, cell writing, decision and enqueue
+                          routing, cell writing, broadcast copies (port 0),
+                          decision and enqueue
 ``csw_store``   1         Cell and link RAM banks, free lists, preallocation,
                           bank scheduling, chain discard
 ``csw_queue``   1         Fifteen ordering lists, descriptor RAM, posted stamps
@@ -30,11 +31,13 @@ Unit            Instances Job
                           width conversion, TX stream
 ``csw_cfg``     1         Five Type 1 configuration spaces
 ``csw_err``     1         Local TLP writer, link enables, error events
-``csw_svc``     1         Hot-plug and INTx services (not built yet)
+``csw_svc``     1         Hot-plug slots, INTx wires, PME_TO_Ack gathering,
+                          captured slot power
 =============== ========= ======================================================
 
 Ports are numbered 0 (upstream) to 4. Sources of TLPs are the five ingress
-ports and the local writer (source 5). Classes are posted (0), non-posted (1)
+ports and the local writer (source 5). A broadcast copy returns its cells
+to the replication reserve as source 6. Classes are posted (0), non-posted (1)
 and completion (2).
 
 2. Cells and Chains

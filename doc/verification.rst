@@ -412,8 +412,7 @@ DR-08 ``test_dr08_odd_credits_store_nearly_full`` Writes, reads and completions 
                                                   checked after the release
 ===== =========================================== ==============================================
 
-The findings whose part is not built yet are covered by the planned tests of
-section 7. Enumeration by the root complex (``test_rc_enum``) covers DR-04
+Enumeration by the root complex (``test_rc_enum``) covers DR-04
 with port 0's non-posted class at its initial four headers through several
 hundred configuration requests. A configuration write taken in the first
 link-up cycle after a block reset and after the upstream link-down reset
