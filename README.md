@@ -286,12 +286,9 @@ no known data corruption or hang.
 - The sources are hand-aligned and have not been run through Verible, because
   its formatting removes the column alignment of parameters. A flag set that
   keeps both is open.
-- `.ci/run` took 25 minutes on a clean clone on 8 cores (lint 14 s, test
-  709 s, elab 16 s, mutants 728 s) before the minimum build's whole suite
-  (`make test-minimum`) was added to it, well above the ten-minute aim. On
-  this machine the whole top level took 12 minutes on the minimum build with
-  4 jobs beside other work, so CI is now about 40 minutes. The
-  top-level modules for the DMA write rates, the paired ports, the ordering
+- `.ci/run` took 44 minutes on a clean clone on 8 cores (lint 19 s, test
+  1,046 s, test-minimum 720 s, elab 15 s, mutants 824 s), well above the
+  ten-minute aim. The  top-level modules for the DMA write rates, the paired ports, the ordering
   cases, the configuration space, error reporting and link-down take most of
   the test time, and the store and queue unit tests each take about three
   minutes per mutant. A machine with 2 cores takes several times as long.
