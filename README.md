@@ -288,7 +288,7 @@ no known data corruption or hang.
   keeps both is open.
 - `.ci/run` took 44 minutes on a clean clone on 8 cores (lint 19 s, test
   1,046 s, test-minimum 720 s, elab 15 s, mutants 824 s), well above the
-  ten-minute aim. The  top-level modules for the DMA write rates, the paired ports, the ordering
-  cases, the configuration space, error reporting and link-down take most of
-  the test time, and the store and queue unit tests each take about three
-  minutes per mutant. A machine with 2 cores takes several times as long.
+  ten-minute aim. The top-level modules for the DMA write rates, the paired
+  ports, the ordering cases, the configuration space, error reporting and
+  link-down take most of the test time, and the store and queue unit tests
+  each take about three minutes per mutant. A machine with 2 cores takes several times as long.
