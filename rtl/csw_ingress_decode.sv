@@ -179,10 +179,10 @@ module csw_ingress_decode
   assign intx_code  = (msg_code[7:3] == MSG_INTX_HI);
   assign vdm_type1  = (msg_code == MSG_VDM_TYPE1);
   assign svc_code   = (msg_code == MSG_PM_NAK) || (msg_code == MSG_PM_PME) || (msg_code == MSG_PME_OFF)
-                      || (msg_code == MSG_PME_ACK) || intx_code || (msg_code == MSG_SLOT_PWR);
-  assign slot_power = (PORT_ID == 0) && (msg_code == MSG_SLOT_PWR) && has_data && (len_field == 10'd1);
+                      || (msg_code == MSG_PME_TO_ACK) || intx_code || (msg_code == MSG_SET_SLOT_PWR);
+  assign slot_power = (PORT_ID == 0) && (msg_code == MSG_SET_SLOT_PWR) && has_data && (len_field == 10'd1);
   assign local_ok   = (PORT_ID == 0) ? ((msg_code == MSG_PM_NAK) || slot_power) : intx_code;
-  assign gather_ok  = (PORT_ID != 0) && (msg_code == MSG_PME_ACK);
+  assign gather_ok  = (PORT_ID != 0) && (msg_code == MSG_PME_TO_ACK);
 
   always_comb begin
     kind = RK_UR;

@@ -29,9 +29,7 @@ package csw_ingress_pkg;
   localparam logic [7:0] MSG_PM_NAK     = 8'h14;
   localparam logic [7:0] MSG_PM_PME     = 8'h18;
   localparam logic [7:0] MSG_PME_OFF    = 8'h19;
-  localparam logic [7:0] MSG_PME_ACK    = 8'h1B;
   localparam logic [4:0] MSG_INTX_HI    = 5'b00100;  // 0x20 to 0x27
-  localparam logic [7:0] MSG_SLOT_PWR   = 8'h50;
   localparam logic [7:0] MSG_VDM_TYPE1  = 8'h7F;
 
   // ---------------------------------------------------------------------------
