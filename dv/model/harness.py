@@ -2,12 +2,16 @@
 # harness.py : raw-TLP test steps on the switch testbench
 # =============================================================================
 
+import itertools
+
 from tb.bench import raw_bench
 
 from . import tlp_build as build
-from .tlp_fields import CLS_NAMES, summary
+from .tlp_fields import CLS_NAMES, decode, summary
 
 SETTLE = 300
+
+_tags = itertools.count()
 
 
 # -----------------------------------------------------------------------------
@@ -24,6 +28,49 @@ async def bring_up(dut, watchdog=400_000):
 
 # -----------------------------------------------------------------------------
 # Injection and outcomes
+
+# -----------------------------------------------------------------------------
+# Bridge registers, every read checked by the scoreboard against the model
+# -----------------------------------------------------------------------------
+def next_tag():
+    return 0x80 | (next(_tags) % 0x80)
+
+
+def bridge_address(env, index):
+    """Bus, device and Type 1 flag of a bridge's configuration space."""
+    if index == 0:
+        return build.UP_BUS, 0, False
+    return env.model.bridges[0].sec_bus, index - 1, True
+
+
+async def read_register(env, index, register):
+    """Read one dword of a bridge and return the completion's data."""
+    bus, device, type1 = bridge_address(env, index)
+    tag = next_tag()
+    outcome = await inject(env, 0, build.cfg_read(bus, device, 0, register, type1=type1, tag=tag))
+    expect_outcome(outcome, "local", what=f"read of bridge {index} register {register * 4:#x}")
+    await env.wait_until(lambda: outcome.expect not in env.model.pending[0], 5000,
+                         f"completion of bridge {index} register {register * 4:#x}")
+    for tlp in reversed(env.received(0)):
+        cpl = decode(tlp.data)
+        if cpl.kind == "cpl" and cpl.tag == tag and len(tlp.data) == 16:
+            return int.from_bytes(tlp.data[12:16], "little")
+    raise AssertionError(f"no completion with data for the read of bridge {index} register {register * 4:#x}")
+
+
+async def write_register(env, index, register, value, first_be=0xF):
+    """Write one dword of a bridge and wait for its completion.
+
+    TLPs on ports 1 to 4 are not ordered behind a configuration write, so a
+    test that depends on the write waits for it here.
+    """
+    bus, device, type1 = bridge_address(env, index)
+    request = build.cfg_write(bus, device, 0, register, value, type1=type1, tag=next_tag(), first_be=first_be)
+    outcome = await inject(env, 0, request)
+    expect_outcome(outcome, "local", what=f"write of bridge {index} register {register * 4:#x}")
+    await env.wait_until(lambda: outcome.expect not in env.model.pending[0], 5000,
+                         f"completion of the write of bridge {index} register {register * 4:#x}")
+
 # -----------------------------------------------------------------------------
 async def inject(env, port, tlp, gate=True, limit=5000):
     """Send one TLP and wait until the core has taken its last beat."""

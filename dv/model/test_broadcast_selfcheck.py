@@ -5,22 +5,9 @@
 import pytest
 
 from model.broadcast import MSG_PME_TURN_OFF, MSG_PME_TO_ACK, MSG_SET_SLOT_PWR, pme_to_ack
-from model.scoreboard import Scoreboard, ScoreboardError
-from model.switch_model import SwitchModel
+from model.scoreboard import ScoreboardError
 from model.tlp_fields import MSG_RT_BCAST, MSG_RT_GATH, MSG_RT_LOCAL, MSG_VENDOR_TYPE0
 from model import tlp_build as tb
-
-
-@pytest.fixture
-def switch():
-    model = SwitchModel()
-    board = Scoreboard(model)
-    for write in tb.setup_writes():
-        model.rx(0, write)
-    for port in range(5):
-        while model.pending[port]:
-            board.tx(port, model.pending[port][0].data)
-    return model, board
 
 
 def turn_off():

@@ -4,25 +4,12 @@
 
 import pytest
 
-from model.switch_model import SwitchModel
-from model.scoreboard import Scoreboard, ScoreboardError
+from model.scoreboard import ScoreboardError
 from model.tlp_fields import CLS_P, CLS_NP, decode
 from model import tlp_build as tb
 
 PORT3_MEM = tb.DOWNSTREAM[3]["mem"][0]
 HOST      = 0x1000_0000
-
-
-@pytest.fixture
-def switch():
-    model = SwitchModel()
-    board = Scoreboard(model)
-    for write in tb.setup_writes():
-        model.rx(0, write)
-    for port in range(5):
-        while model.pending[port]:
-            board.tx(port, model.pending[port][0].data)
-    return model, board
 
 
 def test_mixed_classes_flushed(switch):

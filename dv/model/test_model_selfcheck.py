@@ -12,33 +12,16 @@ from model.switch_model import SwitchModel, INIT_CREDITS
 from model.scoreboard import Scoreboard, ScoreboardError
 from model.tlp_fields import CLS_P, CLS_NP, CLS_CPL, decode
 from model import tlp_build as tb
+from model.conftest import drain
 
 
 # -----------------------------------------------------------------------------
 # Fixtures
 # -----------------------------------------------------------------------------
-def drain(model, board):
-    """Transmit every pending TLP in model order, as an ideal switch would."""
-    for port in range(5):
-        while model.pending[port]:
-            board.tx(port, model.pending[port][0].data)
-
-
 @pytest.fixture
 def bare():
     model = SwitchModel()
     return model, Scoreboard(model)
-
-
-@pytest.fixture
-def switch():
-    model = SwitchModel()
-    board = Scoreboard(model)
-    for write in tb.setup_writes():
-        outcome = model.rx(0, write)
-        assert outcome.action == "local", outcome
-    drain(model, board)
-    return model, board
 
 
 def routed(model, port, tlp):

@@ -1,59 +1,19 @@
 # =============================================================================
-# slots.py : test steps for slots, INTx wires and bridge registers
+# slots.py : test steps for slots and INTx wires
 # =============================================================================
-
-import itertools
 
 from model import tlp_build as build
 from model.bridge_regs import REG_CMD_STATUS, REG_SLOT_CTL
-from model.harness import expect_outcome, inject
+from model.harness import expect_outcome, inject, read_register, write_register
 from model.hotplug import MSG_ASSERT_INTA, MSG_DEASSERT_INTA, MSG_SET_SLOT_PWR, upstream_wire
 from model.tlp_fields import MSG_RT_LOCAL, decode
 
 DOWN_PORTS = (1, 2, 3, 4)
 LINK_LIMIT = 3000
 
-_tags = itertools.count()
-
-
-def next_tag():
-    return 0x80 | (next(_tags) % 0x80)
-
 
 def services(env):
     return env.model.services
-
-
-# -----------------------------------------------------------------------------
-# Configuration access, every read checked by the scoreboard against the model
-# -----------------------------------------------------------------------------
-def bridge_address(env, index):
-    if index == 0:
-        return build.UP_BUS, 0, False
-    return env.model.bridges[0].sec_bus, index - 1, True
-
-
-async def read_register(env, index, register):
-    bus, device, type1 = bridge_address(env, index)
-    tag = next_tag()
-    outcome = await inject(env, 0, build.cfg_read(bus, device, 0, register, type1=type1, tag=tag))
-    expect_outcome(outcome, "local", what=f"read of bridge {index} register {register * 4:#x}")
-    await env.wait_until(lambda: outcome.expect not in env.model.pending[0], 5000,
-                         f"completion of bridge {index} register {register * 4:#x}")
-    for tlp in reversed(env.received(0)):
-        cpl = decode(tlp.data)
-        if cpl.kind == "cpl" and cpl.tag == tag and len(tlp.data) == 16:
-            return int.from_bytes(tlp.data[12:16], "little")
-    raise AssertionError(f"no completion with data for the read of bridge {index} register {register * 4:#x}")
-
-
-async def write_register(env, index, register, value, first_be=0xF):
-    bus, device, type1 = bridge_address(env, index)
-    request = build.cfg_write(bus, device, 0, register, value, type1=type1, tag=next_tag(), first_be=first_be)
-    outcome = await inject(env, 0, request)
-    expect_outcome(outcome, "local", what=f"write of bridge {index} register {register * 4:#x}")
-    await env.wait_until(lambda: outcome.expect not in env.model.pending[0], 5000,
-                         f"completion of the write of bridge {index} register {register * 4:#x}")
 
 
 async def read_slot(env, port):

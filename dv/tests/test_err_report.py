@@ -2,8 +2,6 @@
 # test_err_report.py : ERR_ messages, error status bits and counters
 # =============================================================================
 
-import itertools
-
 import cocotb
 from cocotbext.pcie.core.utils import PcieId
 
@@ -14,8 +12,10 @@ from model.errors import (
     REG_BRIDGE_CTL, REG_CMD_STATUS, REG_CNT_FDROP, REG_CNT_FUR, REG_CNT_MALFORM, REG_CNT_UNSUPP,
     REG_DEV_CTL, REG_IO_SECSTATUS, ST_DET_PARITY, ST_MASTER_PARITY, ST_SYSTEM,
 )
-from model.harness import bring_up, check_credits, expect_outcome, inject, settle, sync_limits
-from model.tlp_fields import MSG_RT_RC, decode
+from model.harness import (
+    bring_up, check_credits, expect_outcome, inject, next_tag, read_register, settle, sync_limits, write_register,
+)
+from model.tlp_fields import MSG_RT_RC
 
 # -----------------------------------------------------------------------------
 # Test topology
@@ -25,13 +25,6 @@ LOCAL_CELLS = 8                                  # local writer cells in use at 
 DEVCTL_LOW = 0x10 | (0b010 << 5)                 # Relaxed Ordering on, Max_Payload_Size 512 bytes
 EVENT_CODE = {"malformed": ERR_FATAL, "overflow": ERR_FATAL, "ur_posted": ERR_NONFATAL,
               "ur_np": ERR_COR, "cpl_drop": ERR_COR}
-
-_tags = itertools.count()
-
-
-def next_tag():
-    return 0x80 | (next(_tags) % 0x80)
-
 
 def requester(port):
     return build.RC_ID if port == 0 else build.endpoint_id(port)
@@ -77,42 +70,6 @@ async def error_bench(dut, watchdog=400_000):
         await set_reporting(env, index, 0)
     await env.drain(limit=20_000)
     return env
-
-
-def bridge_address(index):
-    if index == 0:
-        return build.UP_BUS, 0, False
-    return build.INTERNAL_BUS, index - 1, True
-
-
-async def read_register(env, index, register):
-    """Read one dword of a bridge; the scoreboard checks every bit the model predicts."""
-    bus, device, type1 = bridge_address(index)
-    tag = next_tag()
-    request = build.cfg_read(bus, device, 0, register, type1=type1, tag=tag)
-    outcome = await inject(env, 0, request)
-    expect_outcome(outcome, "local", what=f"read of bridge {index} register {register * 4:#x}")
-    await env.wait_until(lambda: outcome.expect not in env.model.pending[0], 5000,
-                         f"completion of bridge {index} register {register * 4:#x}")
-    for tlp in reversed(env.received(0)):
-        cpl = decode(tlp.data)
-        if cpl.kind == "cpl" and cpl.tag == tag and len(tlp.data) == 16:
-            return int.from_bytes(tlp.data[12:16], "little")
-    raise AssertionError(f"no completion with data for the read of bridge {index} register {register * 4:#x}")
-
-
-async def write_register(env, index, register, value, first_be=0xF):
-    """Write one dword of a bridge and wait for its completion.
-
-    TLPs on ports 1 to 4 are not ordered behind a configuration write, so the
-    next error is made only once the write has taken effect.
-    """
-    bus, device, type1 = bridge_address(index)
-    request = build.cfg_write(bus, device, 0, register, value, type1=type1, tag=next_tag(), first_be=first_be)
-    outcome = await inject(env, 0, request)
-    expect_outcome(outcome, "local", what=f"write of bridge {index} register {register * 4:#x}")
-    await env.wait_until(lambda: outcome.expect not in env.model.pending[0], 5000,
-                         f"completion of the write of bridge {index} register {register * 4:#x}")
 
 
 async def set_command(env, index, serr=False, parity=False):

@@ -6,15 +6,14 @@ import cocotb
 
 from model import bridge_regs as regs
 from model import tlp_build as build
-from model.harness import bring_up, check_credits, expect_outcome, inject
+from model.harness import bring_up, check_credits, expect_outcome, inject, read_register, write_register
 from model.hotplug import (
     CTL_ABP_EN, CTL_ASPLD, CTL_CC_EN, CTL_DLLSC_EN, CTL_HPIE, CTL_MRL_EN, CTL_PDC_EN, CTL_PFD_EN, CTL_POWER_OFF,
     CTL_RESET, ST_ABP, ST_CC, ST_DLLSC, ST_MRLSC, ST_PD_STATE, ST_PDC, ST_PFD,
 )
 from tb.slots import (
     DOWN_PORTS, assert_code, bounce, check_outputs, clear_slot_status, deassert_code, expect_intx, interrupt_status,
-    quiet, read_register, read_slot, services, set_interrupt_disable, slot_control, slot_power_sent,
-    write_register,
+    quiet, read_slot, services, set_interrupt_disable, slot_control, slot_power_sent,
 )
 
 HOST = 0x1000_0000

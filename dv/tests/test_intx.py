@@ -8,11 +8,11 @@ import cocotb
 
 from model import bridge_regs as regs
 from model import tlp_build as build
-from model.harness import bring_up, check_credits, expect_outcome, inject
+from model.harness import bring_up, check_credits, expect_outcome, inject, read_register
 from model.hotplug import CTL_ABP_EN, CTL_DLLSC_EN, CTL_HPIE, CTL_RESET, ST_DLLSC, upstream_wire
 from tb.slots import (
     DOWN_PORTS, assert_code, bounce, check_outputs, clear_slot_status, code_name, deassert_code, expect_intx, interrupt_status,
-    intx, intx_sent, quiet, read_register, read_slot, send_intx, services, set_interrupt_disable, slot_control,
+    intx, intx_sent, quiet, read_slot, send_intx, services, set_interrupt_disable, slot_control,
 )
 
 HOST = 0x1000_0000
