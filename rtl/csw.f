@@ -19,6 +19,9 @@ csw_ingress_pkg.sv
 csw_ingress_decode.sv
 csw_ingress_wbuf.sv
 csw_ingress.sv
+csw_egress_launch.sv
+csw_egress_reader.sv
+csw_egress_slots.sv
 csw_egress.sv
 csw_cfg_pkg.sv
 csw_cfg_bridge.sv

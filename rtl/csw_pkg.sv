@@ -25,7 +25,7 @@ package csw_pkg;
   localparam int CELL_CNT_W  = 5;                  // cells of one TLP, 1 to 17
   localparam int MAX_CELLS   = 17;
   localparam int PREALLOC    = 3;                  // cells held ahead by each writer
-  localparam int RD_LAT      = 2;                  // read grant to read data valid
+  localparam int RD_LAT      = 1;                  // read grant to read data valid
 
   // Store reader operations
   typedef enum logic [1:0] {

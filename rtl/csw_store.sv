@@ -274,47 +274,45 @@ module csw_store
   // ===========================================================================
   // Read return
   // ===========================================================================
-  // One registered copy per reader slot, shared by the pair members
-  logic [SLOTS-1:0]                  stage_valid_r;
-  logic [SLOTS-1:0]                  stage_sel_r;
-  logic [SLOTS-1:0][BANK_W-1:0]      stage_bank_r;
+  // The macro output goes through the bank multiplexer straight into the
+  // reader's own storage, so the select is the bank of last cycle's grant.
+  // Both members of a pair see the same data and link, and the valid only
+  // rises for the member that was granted.
   logic [SLOTS-1:0]                  ret_valid_r;
   logic [SLOTS-1:0]                  ret_sel_r;
-  link_t [SLOTS-1:0]                 ret_link_r;
-  logic [LAST-1:0][CELL_BITS-1:0]    ret_data_r;
+  logic [SLOTS-1:0][BANK_W-1:0]      ret_bank_r;
+  link_t [SLOTS-1:0]                 ret_link;
+  logic [LAST-1:0][CELL_BITS-1:0]    ret_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage_valid_r <= '0;
-      ret_valid_r   <= '0;
+      ret_valid_r <= '0;
     end else begin
-      stage_valid_r <= rd_gnt & rd_access;
-      ret_valid_r   <= stage_valid_r;
+      ret_valid_r <= rd_gnt & rd_access;
     end
   end
 
-  // Macro output is registered once, giving RD_LAT cycles from grant
   always_ff @(posedge i_clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      stage_sel_r[s]  <= rd_sel[s];
-      stage_bank_r[s] <= rd_cell[s][BANK_W-1:0];
-      if (stage_valid_r[s]) begin
-        ret_sel_r[s]  <= stage_sel_r[s];
-        ret_link_r[s] <= bank_link[stage_bank_r[s]];
-      end
+      ret_sel_r[s]  <= rd_sel[s];
+      ret_bank_r[s] <= rd_cell[s][BANK_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      ret_link[s] = bank_link[ret_bank_r[s]];
     end
     for (int s = 0; s < LAST; s++) begin
-      if (stage_valid_r[s]) begin
-        ret_data_r[s] <= bank_data[stage_bank_r[s]];
-      end
+      ret_data[s] = bank_data[ret_bank_r[s]];
     end
   end
 
   always_comb begin
     for (int r = 0; r < PORTS; r++) begin
       o_rd_valid[r] = ret_valid_r[port_slot(r)] && (ret_sel_r[port_slot(r)] == 1'(port_member(r)));
-      o_rd_data[r]  = ret_data_r[port_slot(r)];
-      o_rd_link[r]  = ret_link_r[port_slot(r)];
+      o_rd_data[r]  = ret_data[port_slot(r)];
+      o_rd_link[r]  = ret_link[port_slot(r)];
     end
   end
 
@@ -336,7 +334,7 @@ module csw_store
     .o_rd_cell    (disc_rd_cell),
     .i_rd_gnt     (rd_gnt[LAST]),
     .i_rd_valid   (ret_valid_r[LAST]),
-    .i_rd_link    (ret_link_r[LAST])
+    .i_rd_link    (ret_link[LAST])
   );
 
   // ===========================================================================
@@ -432,7 +430,10 @@ module csw_store
           end
         end
       end
-      freed_recent_sh <= {freed_recent_sh[RD_LAT-2:0], freed_now};
+      for (int k = RD_LAT - 1; k > 0; k--) begin
+        freed_recent_sh[k] <= freed_recent_sh[k-1];
+      end
+      freed_recent_sh[0] <= freed_now;
     end
   end
 

@@ -167,9 +167,11 @@ module csw_store_discard
   a_one_walk_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     walk_go |-> !wait_r || link_back);
   a_read_latency : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req && i_rd_gnt && o_rd_op == RD_READ_FREE |=> !i_rd_valid ##1 i_rd_valid);
+    o_rd_req && i_rd_gnt && o_rd_op == RD_READ_FREE |-> ##RD_LAT i_rd_valid);
   a_queue_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(count_r) - 32'(free_take) + 32'(link_back) <= QUEUE_DEPTH);
+  a_link_register_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    link_back |-> !walk_valid_r);
   a_link_named : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     link_back |-> left_r != '0);
   a_walk_read_op : assert property (@(posedge i_clk) disable iff (!i_rst_n)

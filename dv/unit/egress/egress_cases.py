@@ -17,10 +17,10 @@ from unit_run import DESC, pack, unpack
 CELL_DW      = 8
 CELLS        = 1024
 NUM_CLS      = 3
-RD_LAT       = 2
+RD_LAT       = 1
 MAX_CELLS    = 17
 MAX_DWORDS   = 133
-HEAD_LATENCY = 4
+HEAD_LATENCY = 3
 WEIGHTS      = {0: 2, 1: 1, 2: 2}     # launches per turn: posted, non-posted, completion
 TLP_SLOTS    = {8: 4, 4: 3}           # TLPs launched and not yet freed, by beat width
 
@@ -190,6 +190,8 @@ class EgressEnv:
         self.idle_seen  = 0
         self.idle_checks = 0
         self.held_first = 0            # cycles a request's first beat waited for a handover
+        self.ready_low  = set()        # cycles with TX ready forced low
+        self.launches   = []           # cycle of every launch
 
     async def reset(self):
         dut = self.dut
@@ -306,7 +308,7 @@ class EgressEnv:
             dut.i_rd_valid.value = 0
             dut.i_rd_data.value  = self.rng.getrandbits(256)
             dut.i_rd_link.value  = self.rng.getrandbits(25)
-        ready = int(self.rng.random() < self.ready_rate)
+        ready = int(self.rng.random() < self.ready_rate and self.cycle not in self.ready_low)
         dut.i_tx_ready.value = ready
         ret_ready = int(self.rng.random() < self.ret_rate)
         dut.i_ret_ready.value = ret_ready
@@ -357,6 +359,7 @@ class EgressEnv:
             if not (self.eligible >> cls) & 1:
                 store.fail(f"dequeue of class {cls} with its head not eligible")
             tlp = self.lists[cls].popleft()
+            self.launches.append(self.cycle)
             if not live:
                 if value(dut.o_tx_cons_valid):
                     store.fail(f"credits consumed for TLP {tlp.number} while the link is down "
@@ -549,7 +552,7 @@ def pack_descs(descs: list) -> int:
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def test_idle_latency(dut):
-    """One TLP per size on an idle port: first beat by cycle h+4, head freed after eop."""
+    """One TLP per size on an idle port: first beat by cycle h+3, head freed after eop."""
     env = EgressEnv(dut, cocotb.RANDOM_SEED)
     await env.reset()
     for cells in range(1, MAX_CELLS + 1):
@@ -655,6 +658,35 @@ async def test_full_rate(dut):
     assert env.done == count
     assert env.gaps <= count, f"{env.gaps} idle cycles inside a run of {count} TLPs"
     dut._log.info("cycles %d, idle cycles between beats %d", env.cycle, env.gaps)
+
+
+@cocotb.test()
+async def test_ready_drop_refill(dut):
+    """TX ready dropped in every cycle of a refill, one to three cycles long, with grants at once.
+
+    Reads are granted in consecutive cycles, so the cells in flight meet a
+    stalled output register in every phase of the refill. Contents are checked
+    beat by beat, and the skid cells are checked never to be full when a cell
+    returns.
+    """
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 9)
+    await env.reset()
+    rounds = 0
+    for offset in range(1, 13):
+        for length in (1, 2, 3):
+            for cells in (1, 2, 3, 5):
+                before = len(env.launches)
+                env.add_tlp(cls=0, cells=cells)
+                env.add_tlp(cls=0, cells=env.rng.randint(2, 4))
+                while len(env.launches) == before:
+                    await env.step()
+                start = env.launches[before]
+                env.ready_low = set(range(start + offset, start + offset + length))
+                await env.run(2000)
+                rounds += 1
+    env.check_end()
+    assert env.done == 2 * rounds
+    dut._log.info("cycles %d, rounds %d, operations %s", env.cycle, rounds, env.ops)
 
 
 @cocotb.test()

@@ -9,7 +9,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from unit_run import run_unit  # noqa: E402
 
-FILES = ["csw_pkg.sv", "csw_egress.sv"]
+FILES = ["csw_pkg.sv", "csw_egress_launch.sv", "csw_egress_reader.sv", "csw_egress_slots.sv", "csw_egress.sv"]
 
 
 def test_egress_up():

@@ -14,7 +14,7 @@ CELL_W     = 10
 CELL_BITS  = 256
 CNT_W      = 5
 LINK_BITS  = 25
-RD_LAT     = 2
+RD_LAT     = 1
 MAX_CELLS  = 17
 OP_W       = 2
 

@@ -10,7 +10,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotb.types import Logic
 
 from store_model import (CELL_BITS, CELL_W, CNT_W, LINK_BITS, OP_W, PREALLOC, PREALLOC_UP,
-                         CheckError, Discarder, Reader, StoreModel, Writer, pack, unpack,
+                         RD_LAT, CheckError, Discarder, Reader, StoreModel, Writer, pack, unpack,
                          wait_bound)
 
 
@@ -269,7 +269,7 @@ async def test_first_cycle_and_chain_rate(dut):
     cycles = reader.grant_cycles
     assert cycles == list(range(cycles[0], cycles[0] + 17)), f"read grants {cycles}"
     returns = reader.return_cycles
-    assert returns == [c + 2 for c in cycles], f"returns {returns}"
+    assert returns == [c + RD_LAT for c in cycles], f"returns {returns}"
     await env.drain()
     env.check_end()
 
@@ -370,7 +370,7 @@ async def test_pair_chain_rate(dut):
     await env.run(200)
     cycles = reader.grant_cycles
     assert cycles == list(range(cycles[0], cycles[0] + 17)), f"read grants {cycles}"
-    assert reader.return_cycles == [c + 2 for c in cycles], f"returns {reader.return_cycles}"
+    assert reader.return_cycles == [c + RD_LAT for c in cycles], f"returns {reader.return_cycles}"
     await env.drain()
     env.check_end()
 
