@@ -67,9 +67,12 @@ Writes of one writer are granted in the order requested.
 
 A cell may be read only after its last write has been granted. Readers request
 a cell (``i_rd_req``, ``i_rd_cell``) and are granted in the same cycle. Data and
-link arrive with ``o_rd_valid`` exactly two cycles after the grant
-(``RD_LAT``). Because a link names two cells ahead and a descriptor carries the
-first two cells, a reader can request one cell per cycle along a chain.
+link are on ``o_rd_data`` and ``o_rd_link`` with ``o_rd_valid`` in the cycle
+after the grant (``RD_LAT`` = 1), and in that cycle only, so the reader must
+take them into its own registers then. Because a link names two cells ahead
+and a descriptor carries the first two cells, a reader can request one cell
+per cycle along a chain, and it keeps the cell named by each link in its own
+next-cell register.
 
 Cells are freed through the bank arbiter. Each read request carries an
 operation (``i_rd_op``, type ``rd_op_e``), and the operations are listed in the
@@ -88,8 +91,10 @@ at most one cell per cycle.
 
 The egress reads the head cell with ``RD_READ`` and every other cell with
 ``RD_READ_FREE``. The head cell stays owned until the TLP's last beat has been
-accepted and is then freed with ``RD_FREE``, ahead of the egress's reads
-(section 6.4).
+accepted and is then freed through the egress's head-free request
+(``i_head_free``, ``i_head_cell``, ``o_head_gnt``), which is served as an
+``RD_FREE`` on the last reader slot (section 2.2) and never takes a cycle of
+the egress's own reader slot (section 6.4).
 
 2.2 Bank Slots
 --------------
@@ -105,7 +110,8 @@ Slot Writer slot             Reader slot
 0    ingress 0               egress 0
 1    ingress 1 and 2         egress 1 and 2
 2    ingress 3 and 4         egress 3 and 4
-3    local writer (source 5) discard engine
+3    local writer (source 5) discard engine, head frees
+                             of egress 0 to 4
 ==== ======================= =======================
 
 Within a pair the two members take turns: when both request, the member that
@@ -122,6 +128,14 @@ writer slots.
 
 At 95% of both links of a pair, the pick avoids about a third of the slot
 cycles that were lost to writers. It costs about 90 cells in the store.
+
+The last reader slot is shared by the discard engine and the head frees of
+the five egress ports. One of the six requests is picked by round robin
+before the bank arbiters, and the turn passes only when the slot is granted.
+A head free needs no macro access, and the discard engine is idle except for
+dropped and flushed chains, so the slot is mostly free. Moving the head frees
+here takes one cycle in ten from each egress reader slot for 256-byte writes,
+which a pair needs at its full link rate (section 6.3).
 
 Writers go first, round robin among the writer slots, because an ingress has
 only a few cells of buffering while a reader has its prefetch buffer. When a
@@ -142,19 +156,27 @@ Local writer              7 cycles             7
 Egress 0                  7 cycles             7
 Egress 1 to 4             15 cycles            14
 Discard engine            7 cycles             not measured
+Head free                 47 cycles            13
 ========================= ==================== ==================
 
-The measured figures are the largest seen in the store unit tests
+A head free can find the discard engine and the four other head frees
+granted ahead of it, each after its own worst wait, which gives 5 x 8 + 7
+cycles. The measured figures are the largest seen in the store unit tests
 ``test_bank_contention`` and ``test_pair_contention``, in which all six
 writers and five readers run at full rate, and every store unit test checks
 the bounds. A bound is reached only when all slots of one kind meet on one
 bank in consecutive cycles. The allocator spreads each writer's cells over
 the banks (section 2.4), so the mean wait in those tests stays under 3 cycles.
 
-Read data is registered once after the macro, in one 256-bit register per
-reader slot, and the link in one register per slot. Both members of a pair see
-the same ``o_rd_data`` and ``o_rd_link`` wires, and ``o_rd_valid`` is raised
-only for the member that was granted. The discard engine takes the link only.
+Read data is not registered in the store. For each reader slot the store
+registers the bank of the granted read (2 bits), the pair member (1 bit) and
+whether the grant read the macro (1 bit). In the next cycle these select the
+slot's cell and link through a 4:1 bank multiplexer. The path is the macro's
+clock to output (0.22 ns), the 4:1 multiplexer and the reader's register
+enable, so the reader takes the cell at the end of the cycle after the grant.
+Both members of a pair see the same ``o_rd_data`` and ``o_rd_link`` wires, and
+``o_rd_valid`` is raised only for the member that was granted. The discard
+engine takes the link only, into its own link registers (section 2.5).
 
 2.3 Free Lists
 --------------
@@ -192,7 +214,7 @@ serves both. Every RAM control signal comes from registers.
 The list RAM is a ``fakeram7_256x32`` macro per bank, of which 128 words of
 16 bits are used. A freed cell reaches a writer's preallocation three cycles
 after its grant at the earliest, so it cannot be rewritten before its read
-data has been registered. An assertion checks that no cell is written within
+data has left the macro. An assertion checks that no cell is written within
 ``RD_LAT`` cycles of its free.
 
 2.4 Allocation
@@ -226,6 +248,12 @@ A chain cut by link-down, or a payload shorter than its Length field, ends
 without a last flag, and its last written cell names two preallocated cells
 that were never written and are still held by the writer. The engine never
 reads that link, so those cells stay with the writer.
+
+The link of a walk read is on the macro output for one cycle. The engine
+takes ``next1`` into its walk register, or requests it at once, and
+``next0`` into its two-entry free queue. A walk read is issued only while the
+queue has room for ``next0`` and the walk register is empty, and assertions
+check both when the link returns.
 
 2.6 Cell Conservation
 ---------------------

@@ -35,6 +35,11 @@ module csw_egress
   input  logic [CELL_BITS-1:0]                   i_rd_data,
   input  link_t                                  i_rd_link,
 
+  // Head free, on the store's last reader slot
+  output logic                                   o_head_free,
+  output logic [CELL_W-1:0]                      o_head_cell,
+  input  logic                                   i_head_gnt,
+
   // Credit return to the source
   output logic                                   o_ret_valid,
   output logic [SRC_W-1:0]                       o_ret_src,
@@ -126,11 +131,6 @@ module csw_egress
   // ===========================================================================
   // Chain reader and output register
   // ===========================================================================
-  logic                 head_free;
-  logic [CELL_W-1:0]    head_cell;
-  logic                 rd_want;
-  rd_op_e               rd_op;
-  logic [CELL_W-1:0]    rd_cell;
   logic                 keep;
   logic                 tx_open;
   logic                 out_block;
@@ -153,10 +153,9 @@ module csw_egress
     .i_launch      (launch),
     .i_launch_desc (launch_desc),
     .o_pend_valid  (pend_valid),
-    .i_head_free   (head_free),
-    .o_rd_want     (rd_want),
-    .o_rd_op       (rd_op),
-    .o_rd_cell     (rd_cell),
+    .o_rd_req      (o_rd_req),
+    .o_rd_op       (o_rd_op),
+    .o_rd_cell     (o_rd_cell),
     .i_rd_gnt      (i_rd_gnt),
     .i_rd_valid    (i_rd_valid),
     .i_rd_data     (i_rd_data),
@@ -173,11 +172,6 @@ module csw_egress
     .o_tlp_end     (tlp_end),
     .o_empty       (reader_empty)
   );
-
-  // One request port, a waiting head free goes first
-  assign o_rd_req  = head_free || rd_want;
-  assign o_rd_op   = head_free ? RD_FREE : rd_op;
-  assign o_rd_cell = head_free ? head_cell : rd_cell;
 
   // ===========================================================================
   // TLP slots, head free, credit return and flush
@@ -203,9 +197,9 @@ module csw_egress
     .i_beat_take   (beat_take),
     .i_tlp_end     (tlp_end),
     .o_out_block   (out_block),
-    .o_head_free   (head_free),
-    .o_head_cell   (head_cell),
-    .i_rd_gnt      (i_rd_gnt),
+    .o_head_free   (o_head_free),
+    .o_head_cell   (o_head_cell),
+    .i_head_gnt    (i_head_gnt),
     .o_ret_valid   (o_ret_valid),
     .o_ret_src     (o_ret_src),
     .o_ret_cls     (o_ret_cls),
@@ -238,8 +232,8 @@ module csw_egress
 
   a_rd_gnt_req : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rd_gnt |-> o_rd_req);
-  a_head_free_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_free |-> o_rd_req && o_rd_op == RD_FREE);
+  a_rd_op_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req |-> o_rd_op != RD_FREE);
   a_idle_empty : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_idle |-> reader_empty);
   a_flush_silent : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -272,8 +266,8 @@ module csw_egress
     if (!i_rst_n) begin
       heads_q.delete();
     end else begin
-      if (o_rd_req && i_rd_gnt && o_rd_op == RD_FREE) begin
-        a_head_free_once : assert (heads_q.size() != 0 && heads_q[0] == o_rd_cell);
+      if (o_head_free && i_head_gnt) begin
+        a_head_free_once : assert (heads_q.size() != 0 && heads_q[0] == o_head_cell);
         if (heads_q.size() != 0) begin
           void'(heads_q.pop_front());
         end

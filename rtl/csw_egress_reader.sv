@@ -17,9 +17,8 @@ module csw_egress_reader
   input  desc_t                                  i_launch_desc,
   output logic                                   o_pend_valid,
 
-  // Cell reads, behind a head free on the shared request port
-  input  logic                                   i_head_free,
-  output logic                                   o_rd_want,
+  // Cell reads
+  output logic                                   o_rd_req,
   output rd_op_e                                 o_rd_op,
   output logic [CELL_W-1:0]                      o_rd_cell,
   input  logic                                   i_rd_gnt,
@@ -158,9 +157,9 @@ module csw_egress_reader
   assign link_next = ret_r && ret_want_r;
   assign rd_room   = (held < SKID_CNT_W'(SKID_CELLS));
   assign rd_want   = rd_room && ((addr_cnt_r != '0) || link_next);
-  assign rd_take   = rd_want && !i_head_free && i_rd_gnt;
+  assign rd_take   = rd_want && i_rd_gnt;
 
-  assign o_rd_want = rd_want;
+  assign o_rd_req  = rd_want;
   assign o_rd_op   = rd_first_r ? RD_READ : RD_READ_FREE;
   assign o_rd_cell = (addr_cnt_r != '0) ? addr_q_r[0] : i_rd_link.next1;
 

@@ -32,10 +32,10 @@ module csw_egress_slots
   input  logic                                   i_tlp_end,
   output logic                                   o_out_block,
 
-  // Head free on the request port
+  // Head free
   output logic                                   o_head_free,
   output logic [CELL_W-1:0]                      o_head_cell,
-  input  logic                                   i_rd_gnt,
+  input  logic                                   i_head_gnt,
 
   // Credit return to the source
   output logic                                   o_ret_valid,
@@ -164,11 +164,10 @@ module csw_egress_slots
   // Head free and credit return
   // ===========================================================================
   // A return still presented holds the next head free back. Only the flop is
-  // looked at, so the return ready never reaches the read request, and one
-  // read fits between two head frees in any case.
+  // looked at, so the return ready never reaches the free request.
   assign head_ended  = (ended_r != '0);
   assign head_free   = head_ended && !head_ur && !ret_valid_r;
-  assign head_take   = head_free && i_rd_gnt;
+  assign head_take   = head_free && i_head_gnt;
   assign o_head_free = head_free;
   assign o_head_cell = tlp_cell_r[tlp_rd_r];
 
@@ -348,7 +347,7 @@ module csw_egress_slots
   a_ret_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ret_valid && !i_ret_ready |=> o_ret_valid && $stable({o_ret_src, o_ret_cls, o_ret_data}));
   a_head_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_head_free && !i_rd_gnt |=> o_head_free && $stable(o_head_cell));
+    o_head_free && !i_head_gnt |=> o_head_free && $stable(o_head_cell));
   a_end_in_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_tlp_end |-> ended_r < tlp_count_r);
 `endif

@@ -34,6 +34,11 @@ module csw_store
   output logic [PORTS-1:0][CELL_BITS-1:0]        o_rd_data,
   output link_t [PORTS-1:0]                      o_rd_link,
 
+  // Head frees of the egress ports
+  input  logic [PORTS-1:0]                       i_head_free,
+  input  logic [PORTS-1:0][CELL_W-1:0]           i_head_cell,
+  output logic [PORTS-1:0]                       o_head_gnt,
+
   // Chain discard: ingress ports, then csw_err
   input  logic [NW-1:0]                          i_disc_valid,
   input  logic [NW-1:0][CELL_W-1:0]              i_disc_cell0,
@@ -48,8 +53,9 @@ module csw_store
   // Geometry
   // ===========================================================================
   // Ports 1 and 2 share one writer slot and one reader slot of every bank,
-  // ports 3 and 4 another. Port 0 and the local writer, or the discard
-  // engine, have a slot each.
+  // ports 3 and 4 another. Port 0 and the local writer have a slot each.
+  // The last reader slot serves the discard engine and the head frees of
+  // every egress port, so a head free never takes a cycle from a chain read.
   localparam int ROWS    = CELLS / BANKS;
   localparam int ROW_W   = $clog2(ROWS);
   localparam int BANK_W  = $clog2(BANKS);
@@ -82,6 +88,12 @@ module csw_store
   logic                            disc_rd_req;
   rd_op_e                          disc_rd_op;
   logic [CELL_W-1:0]               disc_rd_cell;
+  logic                            disc_rd_gnt;
+  logic                            last_any;
+  logic [$clog2(PORTS+1)-1:0]      last_sel;
+  logic [PORTS:0][CELL_W-1:0]      last_cell;
+
+  assign last_cell = {i_head_cell, disc_rd_cell};
 
   logic [SLOTS-1:0]                wr_req;
   logic [SLOTS-1:0]                wr_sel;
@@ -145,9 +157,9 @@ module csw_store
       assign rd_sel[s]   = 1'b0;
       assign rd_skip[s]  = 1'b0;
       assign owe_bank[s] = '0;
-      assign rd_req[s]   = disc_rd_req;
-      assign rd_cell[s]  = disc_rd_cell;
-      assign rd_op[s]    = disc_rd_op;
+      assign rd_req[s]   = last_any;
+      assign rd_cell[s]  = last_cell[last_sel];
+      assign rd_op[s]    = (last_sel == '0) ? disc_rd_op : RD_FREE;
     end else if (M1 >= 0) begin : g_rd_pair
       logic turn_r;
       logic busy0;
@@ -202,6 +214,27 @@ module csw_store
     end
     for (int r = 0; r < PORTS; r++) begin
       o_rd_gnt[r] = rd_gnt[port_slot(r)] && (rd_sel[port_slot(r)] == 1'(port_member(r)));
+    end
+  end
+
+  // Discard engine and head frees take turns on the last slot, and the turn
+  // passes only when the slot is granted.
+  csw_store_arb #(
+    .N (PORTS + 1)
+  ) u_last_arb (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_req     ({i_head_free, disc_rd_req}),
+    .i_advance (rd_gnt[LAST]),
+    .o_valid   (last_any),
+    .o_sel     (last_sel)
+  );
+
+  assign disc_rd_gnt = rd_gnt[LAST] && (last_sel == '0);
+
+  always_comb begin
+    for (int r = 0; r < PORTS; r++) begin
+      o_head_gnt[r] = rd_gnt[LAST] && (32'(last_sel) == r + 1);
     end
   end
 
@@ -332,7 +365,7 @@ module csw_store
     .o_rd_req     (disc_rd_req),
     .o_rd_op      (disc_rd_op),
     .o_rd_cell    (disc_rd_cell),
-    .i_rd_gnt     (rd_gnt[LAST]),
+    .i_rd_gnt     (disc_rd_gnt),
     .i_rd_valid   (ret_valid_r[LAST]),
     .i_rd_link    (ret_link[LAST])
   );
@@ -472,7 +505,9 @@ module csw_store
   a_conserve_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'($countones(owned_sh)) + 32'(o_free_count) == CELLS);
   a_grant_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_wr_gnt & ~i_wr_req) == '0 && (o_rd_gnt & ~i_rd_req) == '0);
+    (o_wr_gnt & ~i_wr_req) == '0 && (o_rd_gnt & ~i_rd_req) == '0 && (o_head_gnt & ~i_head_free) == '0);
+  a_last_one_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({o_head_gnt, disc_rd_gnt}));
   a_bank_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     bank_free_bad == '0);
 
@@ -501,6 +536,8 @@ module csw_store
       o_rd_valid[r] |-> $past(o_rd_gnt[r] && i_rd_op[r] != RD_FREE, RD_LAT));
     a_rd_op_legal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_req[r] |-> i_rd_op[r] inside {RD_READ, RD_READ_FREE, RD_FREE});
+    a_head_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_free[r] && !o_head_gnt[r] |=> i_head_free[r] && $stable(i_head_cell[r]));
   end
 `endif
 

@@ -477,6 +477,9 @@ module csw_top
   logic [NUM_PORTS-1:0]                            rd_valid;
   logic [NUM_PORTS-1:0][CELL_BITS-1:0]             rd_data;
   link_t [NUM_PORTS-1:0]                           rd_link;
+  logic [NUM_PORTS-1:0]                            head_free;
+  logic [NUM_PORTS-1:0][CELL_W-1:0]                head_cell;
+  logic [NUM_PORTS-1:0]                            head_gnt;
 
   // Credit return on departure
   logic [NUM_PORTS-1:0]                            egr_ret_valid;
@@ -699,6 +702,9 @@ module csw_top
     .o_rd_valid   (rd_valid),
     .o_rd_data    (rd_data),
     .o_rd_link    (rd_link),
+    .i_head_free  (head_free),
+    .i_head_cell  (head_cell),
+    .o_head_gnt   (head_gnt),
     .i_disc_valid (disc_valid),
     .i_disc_cell0 (disc_cell0),
     .i_disc_cell1 (disc_cell1),
@@ -797,6 +803,9 @@ module csw_top
       .i_rd_valid      (rd_valid[0]),
       .i_rd_data       (rd_data[0]),
       .i_rd_link       (rd_link[0]),
+      .o_head_free     (head_free[0]),
+      .o_head_cell     (head_cell[0]),
+      .i_head_gnt      (head_gnt[0]),
       .o_ret_valid     (egr_ret_valid[0]),
       .o_ret_src       (egr_ret_src[0]),
       .o_ret_cls       (egr_ret_cls[0]),
@@ -843,6 +852,9 @@ module csw_top
       .i_rd_valid      (rd_valid[p]),
       .i_rd_data       (rd_data[p]),
       .i_rd_link       (rd_link[p]),
+      .o_head_free     (head_free[p]),
+      .o_head_cell     (head_cell[p]),
+      .i_head_gnt      (head_gnt[p]),
       .o_ret_valid     (egr_ret_valid[p]),
       .o_ret_src       (egr_ret_src[p]),
       .o_ret_cls       (egr_ret_cls[p]),

@@ -212,6 +212,7 @@ class EgressEnv:
         dut.i_tx_hdr_avail.value  = 0
         dut.i_tx_data_avail.value = 0
         dut.i_rd_gnt.value        = 0
+        dut.i_head_gnt.value      = 0
         dut.i_rd_valid.value      = 0
         dut.i_rd_data.value       = 0
         dut.i_rd_link.value       = 0
@@ -338,15 +339,22 @@ class EgressEnv:
             else:
                 paired_slot = self.cycle % 2 == 0
         if value(dut.o_rd_req):
-            rate = self.gnt_rate
-            if self.free_rate is not None and value(dut.o_rd_op) == RD_FREE:
-                rate = self.free_rate
-            grant = paired_slot and self.rng.random() < rate
+            grant = paired_slot and self.rng.random() < self.gnt_rate
             dut.i_rd_gnt.value = int(grant)
             if grant:
                 self.on_grant(value(dut.o_rd_cell), value(dut.o_rd_op))
         else:
             dut.i_rd_gnt.value = 0
+
+        # Head frees, on a slot of their own shared with the discard engine
+        if value(dut.o_head_free):
+            rate = self.gnt_rate if self.free_rate is None else self.free_rate
+            grant = self.rng.random() < rate
+            dut.i_head_gnt.value = int(grant)
+            if grant:
+                self.on_grant(value(dut.o_head_cell), RD_FREE)
+        else:
+            dut.i_head_gnt.value = 0
 
         # Launches
         deq = value(dut.o_deq)

@@ -142,6 +142,13 @@ def wait_bound(index, ports):
     return single
 
 
+def head_free_bound(ports):
+    """Worst-case wait of a head free: the discard engine and every other port's
+    head free granted ahead of it on the last slot, each after its own worst wait."""
+    single = 7
+    return ports * (single + 1) + single
+
+
 # -----------------------------------------------------------------------------
 # Writer agent
 # -----------------------------------------------------------------------------
@@ -222,7 +229,7 @@ class Writer:
 # -----------------------------------------------------------------------------
 class Reader:
     """Egress-like reader: RD_READ for the head, RD_READ_FREE for the rest, and
-    RD_FREE of the head once every cell of the chain has come back."""
+    a head free on the head-free port once every cell of the chain has come back."""
 
     def __init__(self, env, index):
         self.env        = env
@@ -244,6 +251,9 @@ class Reader:
         self.req_cycle     = None
         self.last_request  = None
         self.waits         = []
+        self.free_request  = None
+        self.free_since    = None
+        self.free_waits    = []
 
     def busy(self):
         return self.chain is not None or self.queue or self.inflight or self.frees \
@@ -261,14 +271,10 @@ class Reader:
         if self.env.rng.random() < self.stall_rate:
             self.req_cycle = None
             return None
-        # A waiting head free goes ahead of the reads, as in the egress
-        if self.frees:
-            self.request = (self.frees[0], RD_FREE)
-        elif self.chain is not None and self.next_index in self.known:
+        if self.chain is not None and self.next_index in self.known:
             op = RD_READ if self.next_index == 0 else RD_READ_FREE
             self.request = (self.known[self.next_index], op)
-        # A reader may change its request while it waits (a head free goes
-        # ahead), so the wait of each request is counted from its own start.
+        # The wait of each request is counted from its own start.
         if self.request is None:
             self.req_cycle = None
         elif self.req_cycle is None or self.request != self.last_request:
@@ -276,18 +282,30 @@ class Reader:
         self.last_request = self.request
         return self.request
 
+    def drive_free(self):
+        """Head cell to free, held until granted."""
+        self.free_request = self.frees[0] if self.frees else None
+        if self.free_request is None:
+            self.free_since = None
+        elif self.free_since is None:
+            self.free_since = self.env.cycle
+        return self.free_request
+
+    def granted_free(self, cycle):
+        cell = self.frees.popleft()
+        self.free_waits.append(cycle - self.free_since)
+        self.free_since = None
+        self.free_request = None
+        self.free_cycles.append(cycle)
+        self.head_frees += 1
+        self.env.model.free(cell)
+
     def granted(self, cycle):
         cell, op = self.request
         self.request = None
         self.waits.append(cycle - self.req_cycle)
         self.req_cycle = None
         model = self.env.model
-        if op == RD_FREE:
-            self.frees.popleft()
-            self.free_cycles.append(cycle)
-            self.head_frees += 1
-            model.free(cell)
-            return
         chain = self.chain
         expect = model.read(cell)
         if op == RD_READ_FREE:

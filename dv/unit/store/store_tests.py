@@ -11,7 +11,7 @@ from cocotb.types import Logic
 
 from store_model import (CELL_BITS, CELL_W, CNT_W, LINK_BITS, OP_W, PREALLOC, PREALLOC_UP,
                          RD_LAT, CheckError, Discarder, Reader, StoreModel, Writer, pack, unpack,
-                         wait_bound)
+                         head_free_bound, wait_bound)
 
 
 def value(signal):
@@ -85,7 +85,7 @@ class StoreEnv:
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
         for name in ("i_wr_req", "i_wr_cell", "i_wr_data", "i_wr_link", "i_wr_pop",
-                     "i_rd_req", "i_rd_op", "i_rd_cell",
+                     "i_rd_req", "i_rd_op", "i_rd_cell", "i_head_free", "i_head_cell",
                      "i_disc_valid", "i_disc_cell0", "i_disc_cell1", "i_disc_cells"):
             getattr(dut, name).value = 0
         dut.i_rst_n.value = 0
@@ -135,6 +135,10 @@ class StoreEnv:
         dut.i_rd_cell.value = pack([x[0] if x else self.rng.randrange(self.cells) for x in rd],
                                    CELL_W)
         dut.i_rd_op.value   = pack([x[1] if x else self.rng.randrange(3) for x in rd], OP_W)
+        frees = [r.drive_free() for r in self.readers]
+        dut.i_head_free.value = pack([int(x is not None) for x in frees], 1)
+        dut.i_head_cell.value = pack([x if x is not None else self.rng.randrange(self.cells)
+                                      for x in frees], CELL_W)
 
         # Drive discard sources
         disc = [d.drive() for d in self.discarders]
@@ -147,6 +151,7 @@ class StoreEnv:
         await ReadOnly()
         wr_gnt   = value(dut.o_wr_gnt)
         rd_gnt   = value(dut.o_rd_gnt)
+        head_gnt = value(dut.o_head_gnt)
         ready    = value(dut.o_disc_ready)
         self.up_popped = bool((wr_gnt & 1) and wr[0] is not None and wr[0][3])
         for i, writer in enumerate(self.writers):
@@ -161,6 +166,11 @@ class StoreEnv:
                     model.fail(f"reader {r} granted without a request")
                 else:
                     reader.granted(self.cycle)
+            if (head_gnt >> r) & 1:
+                if frees[r] is None:
+                    model.fail(f"reader {r} head free granted without a request")
+                else:
+                    reader.granted_free(self.cycle)
         for s, source in enumerate(self.discarders):
             if (ready >> s) & 1 and disc[s] is not None:
                 source.accepted()
@@ -215,6 +225,10 @@ class StoreEnv:
                 bound = wait_bound(agent.index, self.ports)
                 worst = max(agent.waits, default=0)
                 assert worst <= bound, f"{kind} {agent.index} waited {worst} cycles, bound {bound}"
+        bound = head_free_bound(self.ports)
+        for agent in self.readers:
+            worst = max(agent.free_waits, default=0)
+            assert worst <= bound, f"head free of reader {agent.index} waited {worst} cycles, bound {bound}"
 
     def wait_summary(self):
         text = []
@@ -224,6 +238,9 @@ class StoreEnv:
                     mean = sum(agent.waits) / len(agent.waits)
                     text.append(f"{kind} {agent.index}: {len(agent.waits)} grants, "
                                 f"mean wait {mean:.2f}, worst {max(agent.waits)}")
+        for agent in self.readers:
+            if agent.free_waits:
+                text.append(f"head free {agent.index}: worst wait {max(agent.free_waits)}")
         return "; ".join(text)
 
 
