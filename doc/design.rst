@@ -764,75 +764,108 @@ pass. No consumption is reported for such a launch.
 6.2 Chain reading
 -----------------
 
+The egress is built of three modules: ``csw_egress_launch`` (section 6.1),
+``csw_egress_reader`` (chain reader, skid cells and output register) and
+``csw_egress_slots`` (TLP slots, head free, credit return and flush
+handover). ``csw_egress`` connects them and drives the TX stream.
+
 The reader requests one cell per cycle, the head cell with ``RD_READ`` and
 every other cell with ``RD_READ_FREE``. The first two cells come from the
-descriptor, and cell k+2 comes from the link of cell k, which is requested
-straight from ``i_rd_link`` when it arrives. A TLP launched while the reader
-is busy waits in a pending slot and is loaded in the cycle in which the last
-read of the TLP ahead is granted, so consecutive TLPs are read without a gap.
-The last flag and dword count of each cell come from its link entry and give
-the end marker and the dword enables.
+descriptor, and cell k+2 comes from the link of cell k. That link is on the
+macro output only in the cycle after cell k's grant, so ``next1`` is either
+requested straight from ``i_rd_link`` in that cycle or kept in the reader's
+two-entry next-cell queue. A TLP launched while the reader is busy waits in a
+pending slot and is loaded in the cycle in which the last read of the TLP
+ahead is granted, so consecutive TLPs are read without a gap. The last flag
+and dword count of each cell come from its link entry and give the end marker
+and the dword enables.
 
 6.3 Skid cells and output register
 ----------------------------------
 
 ``o_tx_data``, ``o_tx_dwen``, ``o_tx_sop`` and ``o_tx_eop`` are driven by an
-output register of one beat. A returning cell goes straight into it when no
-earlier cell waits and the register moves, and waits in a skid cell
-otherwise. Ports 1 to 4 send the lower half of a cell first, and a last cell
-of at most four dwords goes out in one beat. The start flag is not stored with
-a cell: a beat loaded into the output register starts a TLP when the beat
+output register of one beat. A cell read in cycle g is on ``i_rd_data`` in
+cycle g+1 and is taken at the end of that cycle. It goes straight into the
+output register when no earlier cell waits and the register moves, and into
+a skid cell otherwise. Ports 1 to 4 send the lower half of a cell first. A
+cell whose lower half goes straight into the output register is written into
+a skid cell as well, and its upper half is sent from there. A last cell of at
+most four dwords goes out in one beat. The start flag is not stored with a
+cell: a beat loaded into the output register starts a TLP when the beat
 loaded before it ended one, which also holds for the beats of a dropped TLP.
 The output register moves when it is empty, when ``i_tx_ready`` is high, or
 while a cut TLP is drained, and ``i_tx_ready`` reaches nothing else.
 
-On ports 1 to 4 the upper half of a cell moves to an upper-half register
-when its lower half enters the output register, and is sent next. The skid
-cell is then free one beat earlier.
-
 Reads are paced from flops only. A cell counts from the cycle after its grant
-until its first beat has entered the output register, and a read is requested
-only while fewer cells count than there are skid cells. If the output
-register stalls, every counted cell lands in a skid cell, so the skid cells
-never overflow. A cell counts for ``RD_LAT`` cycles at the stream rate. When
-the next read of a TLP sent at the full stream rate is due, two cells count
-on port 0 and one on ports 1 to 4, which sets the sizes in the following
-table.
+until its skid cell is released, which is when the cell enters the output
+register on port 0, and on ports 1 to 4 when its upper half has entered the
+output register, or its lower half for a last cell of at most four dwords. A
+cell that goes straight into the output register counts for its return cycle
+only. A read is requested only while fewer cells count than there are skid
+cells. Every counted cell therefore finds a free skid cell if the output
+register stalls, and an assertion checks that a returning cell never finds
+the skid cells full.
 
-================================ ============== ==============
-Item                             Port 0         Ports 1 to 4
-================================ ============== ==============
-Cells per cycle at stream rate   1              1/2
-Cycles a cell counts             2              2
-Skid cells of 256 bits           3              2
-Upper-half register              none           128 bits
-Output register                  256 bits       128 bits
-TLP slots                        4              3
-================================ ============== ==============
+Two skid cells are enough on every port. The sizing by cycle, for a read
+granted in cycle g with the stream ready, is given in the following table.
 
-One skid cell fewer would pace port 0 at two cells in three cycles, below
-its link rate of 0.82 cells per cycle. On ports 1 to 4 the spare skid cell
-and the upper-half register cover the grant waits of a paired slot. Without
-the upper-half register a cell counts one cycle longer, and two ports of one
-pair offered 95% of their links deliver 96% of the offered rate while port 0
-stalls for posted credits. The register costs about 260 cells per port.
+============================ =================== =============================
+Cycle                        Port 0              Ports 1 to 4
+============================ =================== =============================
+g                            Read granted        Read granted
+g+1                          Cell on the macro   Cell on the macro output,
+                             output, counted,    counted, lower half into the
+                             into the output     output register, cell into a
+                             register            skid cell
+g+2                          Next cell's turn    Upper half into the output
+                                                 register, skid cell released
+g+3                                              Next cell's lower half due
+============================ =================== =============================
 
-No pacing from flops does better with less storage, counting the output
-register as storage too. A cell holds storage from its grant until the cycle
-after its last beat has been accepted, because ``i_tx_ready`` can stall every
-beat in between. On port 0 that is four cycles for one entry, so three
-entries of 256 bits allow at most 0.75 cells per cycle. On ports 1 to 4 a
-cell holds both halves for four cycles and its upper half for a fifth. With
-four halves of 128 bits a read then needs two free halves, which limits reads
-to two in every five cycles (0.40 cells per cycle). Five halves (two skid
-cells and the output register) and four entries on port 0 are therefore the
-least storage that meets the link rates when every read is granted at once.
-The sixth half, the upper-half register, covers the grant waits of a paired
-slot.
+On port 0 a cell counts for one cycle, so with two skid cells a read is
+requested in every cycle and the port reads one cell per cycle, against 0.82
+for its link. If the output register stalls in the return cycle of cell A,
+cell A and the cell granted in that cycle are the two counted cells, and both
+find a skid cell. With one skid cell port 0 would read one cell every two
+cycles.
 
-A head free takes the request port for one cycle, so a TLP sent at the full
-stream rate may be followed by one idle cycle. That is within the link rates
-(126 Gb/s of 153.6 Gb/s on port 0, 63 Gb/s of 76.8 Gb/s on ports 1 to 4).
+On ports 1 to 4 a cell counts for two cycles at the stream rate. In cycle g+1
+one cell counts, so the next read may be requested in g+1 and is due by g+2,
+which leaves one cycle of grant wait at the full stream rate of half a cell
+per cycle. The link rate of 63 Gb/s is 0.82 of the stream, so on average the
+link pauses for one cycle in five and each pause adds a cycle of slack. With
+one skid cell a port would read one cell every three cycles, 0.33 cells per
+cycle against the link's 0.41.
+
+The ports of a pair share one reader slot. Two links at 63 Gb/s carrying
+256-byte writes need 2 x 9 reads per 21.3 cycles, 0.84 of the slot's cycles.
+When the head frees also took the slot, the demand was 2 x 10 per 21.3
+cycles, 0.94, and port 0's writes of the same traffic take each bank in about
+one cycle in five ahead of the readers. The pair then fell behind its links
+by a fraction of a beat at each lost cycle, and port 0 stalled for posted
+credits (``test_ar03_paired_returns``). The head frees are therefore served
+on the store's last reader slot (section 2.2), which adds no storage. A third
+skid cell would also cover the wait, at 256 flops per port.
+
+The storage of the egress is listed in the following table. Every entry is
+needed by the cycle given.
+
+======================== =============== ======= =================================
+Register                 Port 0          Ports   Cycle it covers
+                                         1 to 4
+======================== =============== ======= =================================
+Output register          256             128     A beat held while ``i_tx_ready``
+                                                 is low
+Skid cells               2 x 256         2 x 256 The counted cells above
+Next-cell queue          2 x 10          2 x 10  The link of cell k, on the macro
+                                                 output one cycle only
+Pending slot             25              25      A launch during the last reads of
+                                                 the TLP ahead
+TLP slots                4 x 21          3 x 24  From launch to head free
+Credit return            11              11      Until ``i_ret_ready``
+Request header fields    none            30      From a request's first beat to
+                                                 its handover
+======================== =============== ======= =================================
 
 6.4 Head free and credit return
 -------------------------------
@@ -842,18 +875,18 @@ ports 1 to 4, its class and a drop flag) until its head cell is freed or
 handed over. Slots end and are freed in launch order. Three pointers walk
 them: the write pointer at launch, the end pointer at each end beat, which
 therefore names the TLP whose beats are in the output register, and the read
-pointer, which names the next head to serve. When the end beat has left the output
-register, the head cell is freed with ``RD_FREE`` from the next cycle on,
-ahead of the reader's requests. The descriptor's credits are presented on
-``o_ret_*`` from the cycle after that free is granted and are held until
-``i_ret_ready`` is high. The next head free waits while ``o_ret_valid`` is
-high, even in the cycle in which the return is taken, so ``i_ret_ready``
-reaches only flops. Because a head free and a read share the request port, a
-one-cell TLP needs two request cycles anyway, and the wait costs little
-throughput. No TLP is launched while every TLP slot is held. A slot is held for
-about 7 cycles by a one-cell or two-cell TLP. Four slots keep two-cell TLPs
-back to back on port 0, and three let ports 1 to 4 send one-cell TLPs at the
-link rate.
+pointer, which names the next head to serve. When the end beat has left the
+output register, the head cell is presented on ``o_head_free`` and
+``o_head_cell`` from the next cycle on, and held until ``i_head_gnt``. The
+store serves it on its last reader slot, so the chain reads of the next TLP
+go on meanwhile. The descriptor's credits are presented on ``o_ret_*`` from
+the cycle after the head free is granted and are held until ``i_ret_ready``
+is high. The next head free waits while ``o_ret_valid`` is high, even in the
+cycle in which the return is taken, so ``i_ret_ready`` reaches only flops. No
+TLP is launched while every TLP slot is held. A slot is held for about 6
+cycles by a one-cell or two-cell TLP on an idle store. Four slots keep
+two-cell TLPs back to back on port 0, and three let ports 1 to 4 send
+one-cell TLPs at the link rate.
 
 6.5 Link-down and flush
 -----------------------
@@ -910,8 +943,9 @@ return, so the flag covers them too.
 -----------
 
 On an idle port a head valid in cycle h is launched in cycle h, its head cell
-is requested in cycle h+1, its data returns in cycle h+3 and ``o_tx_valid``
-is high in cycle h+4.
+is requested in cycle h+1, its data is on the macro output in cycle h+2 and
+enters the output register at the end of that cycle, and ``o_tx_valid`` is
+high in cycle h+3.
 
 7. Configuration Space
 ======================
@@ -1166,12 +1200,13 @@ Unit            Budget  Measured Largest parts
                                  reachable bridge and four per port (about 8,600);
                                  write-buffer lanes sized for one-beat TLPs in
                                  every cycle; pipeline occupancy for the flush
-``csw_store``   10,000  11,217   768 read-data flops, the read and write
-                                 multiplexers of four banks, the pair picks
-``csw_egress``  7,500   11,810   Cell buffers (four 256-bit entries on port 0,
-                                 five 128-bit halves and the upper-half register
-                                 on ports 1 to 4); request header fields held
-                                 for the flush's UR completion
+``csw_store``   10,000  10,513   The read and write multiplexers of four
+                                 banks, the free-list staging, the pair picks;
+                                 614 flops
+``csw_egress``  7,500   10,872   Cell buffers (two 256-bit skid cells and the
+                                 output register on every port); request header
+                                 fields held for the flush's UR completion;
+                                 4,398 flops
 ``csw_queue``   4,000   6,783    Whole head descriptors (900 flops), posted counts
                                  (660 flops), the stamp stage
 ``csw_fc``      3,000   6,330    Partner limits and consumed counts, 40 bits per
@@ -1184,7 +1219,7 @@ Unit            Budget  Measured Largest parts
 ``csw_svc``     2,500   1,213    Four slot blocks with synchronizers, INTx
                                  wires, message choice (83 in the minimum build)
 Top glue        \-      60       Broadcast and local return decode
-Total           45,000  73,629
+Total           45,000  71,987
 =============== ======= ======== =================================================
 
 The flat figure of ``make synth`` for the default build is 126,569
@@ -1201,9 +1236,16 @@ period as input delay and outputs leave with 30% as output delay, so every
 port input feeds a register through little logic and every output comes from
 a flop. The egress registers ``i_link_up`` before its launch decision, the
 queue takes enqueues on registered state and stamps them one cycle later, and
-``i_deq`` only gates register loads. The worst setup slack at the slow corner
+``i_deq`` only gates register loads. Read data has no register between the
+cell RAM and the egress: the path is the macro's clock to output (0.22 ns), a
+4:1 bank multiplexer selected by a flop, and the multiplexers in front of the
+egress output register and skid cells, whose enables come from flops and
+``i_tx_ready``. The worst setup slack at the slow corner
 after floorplan is +216 ps in the default build and +275 ps in the minimum
 build (``make synth``). Hold is not checked before the clock tree is built.
+Both slack figures and the flat cell counts above were measured with the
+store's read return register in place, and the read path without it has not
+yet been through ``make synth``.
 
 11. Port Services
 =================
