@@ -914,8 +914,8 @@ first row for every class, because its link-down resets the core and its
 ==================== ============================ ==================================
 TLP                  Head cell                    Reported
 ==================== ============================ ==================================
-Sent, any class      Freed with ``RD_FREE``       Credits on ``o_ret_*``
-Dropped, posted or   Freed with ``RD_FREE``       Credits on ``o_ret_*``, and one
+Sent, any class      Freed by the head free       Credits on ``o_ret_*``
+Dropped, posted or   Freed by the head free       Credits on ``o_ret_*``, and one
 completion                                        ``o_drop_valid`` pulse with
                                                   ``o_drop_cls`` in the same cycle
 Dropped, non-posted  Kept, handed over            ``o_ur_valid`` with ``o_ur``, no
