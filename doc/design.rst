@@ -241,8 +241,8 @@ every stored cell is backed by credits (section 5). An assertion checks this.
 A chain that is dropped is given to the discard engine (``i_disc_*``: head
 cell, second cell, number of cells written). The engine frees exactly that
 number of cells. It reads cells 1, 3, 5 and so on with ``RD_READ_FREE`` to
-follow the links, and frees the other cells with ``RD_FREE``, one operation
-per cycle. The last written cell needs no link and is always freed with
+follow the links, and frees the other cells with ``RD_FREE``, at most one
+operation per cycle, sharing its slot with the head frees (section 2.2). The last written cell needs no link and is always freed with
 ``RD_FREE``, and a cell's link is used only for the cells within the count.
 A chain cut by link-down, or a payload shorter than its Length field, ends
 without a last flag, and its last written cell names two preallocated cells
