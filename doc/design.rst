@@ -845,7 +845,10 @@ one cycle in five ahead of the readers. The pair then fell behind its links
 by a fraction of a beat at each lost cycle, and port 0 stalled for posted
 credits (``test_ar03_paired_returns``). The head frees are therefore served
 on the store's last reader slot (section 2.2), which adds no storage. A third
-skid cell would also cover the wait, at 256 flops per port.
+skid cell on ports 1 to 4 (256 flops each) removes most of the remaining
+cycles without a beat, but port 0 still stalls for a few cycles in that test,
+because its posted window of 29 headers covers 309 cycles and the credit loop
+reaches 312. The third skid cell is therefore not built.
 
 The storage of the egress is listed in the following table. Every entry is
 needed by the cycle given.
