@@ -50,6 +50,8 @@ MODULE_COST = {
     "test_intx":    60,
     "test_broadcast": 90,
     "test_pm_msgs": 60,
+    "test_fc_growth": 60,
+    "test_pair_rate": 60,
 }
 
 # Small output files and -O1 keep the C++ build parallel and short, because the

@@ -17,11 +17,17 @@ def requester(port: int, function: int = 0) -> PcieId:
     return PcieId(secondary_bus(port), 0, function)
 
 
-async def raw_bench(dut, watchdog: int = 200_000, configure: bool = True, partner_init=None) -> Env:
-    """Every port raw: TLPs injected and collected by the test, configuration by raw TLPs."""
+async def raw_bench(dut, watchdog: int = 200_000, configure: bool = True, partner_init=None,
+                    port_init=None) -> Env:
+    """Every port raw: TLPs injected and collected by the test, configuration by raw TLPs.
+
+    partner_init sets InitFC classes of every partner, and port_init maps a
+    port to the classes of its own partner.
+    """
     env = Env(dut, watchdog=watchdog)
     for agent in env.ports:
         agent.link.partner_init.update(partner_init or {})
+        agent.link.partner_init.update((port_init or {}).get(agent.port, {}))
     await env.start()
     await env.wait_link_up()
     env.config = RawConfig(env)

@@ -101,6 +101,7 @@ class LinkModel:
         self.enable_fall = -1
         self.hot_reset_seen = 0
         self.hot_reset_cycles = 0
+        self.ack_log = []
 
     def _clear(self):
         self.state = DOWN
@@ -308,6 +309,7 @@ class LinkModel:
                     hdr, data = self._read_limit(cls)
                     if self.on_core_limit is not None:
                         self.on_core_limit(self.port, cls, hdr, data)
+                    self.ack_log.append((cycle, cls, hdr, data))
                     self._core_update(cycle, cls, hdr, data)
         # An acknowledged request falls next cycle, so it is not acknowledged twice
         self.req_seen = self.updfc_req.read() & ~self.ack_now if self.state == UP else 0
