@@ -297,6 +297,22 @@ Module                   Contents
                          Link-down with wires asserted, a link bounce of port 2 in
                          mid-traffic, and the upstream link-down reset with wires and a
                          bridge interrupt asserted
+``test_fc_growth``       Port 0's partner withholds posted (or completion) credits until
+                         its window is spent. Port 1's posted window (512-byte writes to
+                         the host) and port 2's completion window (completions of
+                         512-byte root reads) are then spent whole, at a limit that has
+                         stood acknowledged for 1,000 cycles, with one more TLP waiting.
+                         Port 3's posted window stays idle through 5,000 cycles of the
+                         hold, then is spent again after every growth until it reaches
+                         its cap. Content, order, overflow counts and every window are
+                         checked after the release
+``test_pair_rate``       One-dword writes, and in other cases one-beat reads answered at
+                         port 0 and at the other pair, offered back to back at one beat
+                         per cycle on both ports of pair 1 and 2 and of pair 3 and 4, to
+                         port 0 and to the other pair. Rates per port and per pair over
+                         5,000 cycles after a 2,000-cycle warm-up. A burst of each
+                         pair's whole posted and non-posted windows offered on both
+                         ports in the same cycle
 ======================== ===============================================================
 
 4. Targets
@@ -335,6 +351,20 @@ Test                                     Figure                                 
                                          ready but no posted credit, same run
 ``test_pair_link_rate_ports34``          The same two figures for ports 3 and 4       95%, 0
 ``test_idle_latency_more_paths``         Idle latency of every path it measures       10 cycles
+``test_fc_growth_posted``                Cycles from port 1's spent posted window to  1,500
+                                         an UpdateFC with a larger limit
+``test_fc_growth_completion``            The same for port 2's completion window      1,500
+``test_fc_growth_long_hold``             The same for every step of port 3's posted   1,500
+                                         window up to its cap
+``test_pair_rate_writes_ports12``        TLPs accepted per cycle by ports 1 and 2     0.9
+                                         together over 5,000 cycles
+``test_pair_rate_reads_ports12``         The same with one-beat reads                 0.9
+``test_pair_rate_writes_ports34``        The same for ports 3 and 4 with writes       0.9
+``test_pair_rate_reads_ports34``         The same for ports 3 and 4 with reads        0.9
+``test_pair_burst_ports12``              TLPs per cycle of the burst on ports 1 and   0.9
+                                         2, from the first offered beat to the last
+                                         taken
+``test_pair_burst_ports34``              The same for ports 3 and 4                   0.9
 ======================================== ============================================ =========
 
 The starvation tests hold one class of one port for at least 20,000 cycles

@@ -8,7 +8,7 @@ from model.harness import check_credits, read_limits
 from model.switch_model import CAP_CELLS, GROWTH_STEP, INIT_CREDITS, reserved_cells
 from tb.bench import HOST_BASE, raw_bench, requester
 from tb.pcie import mem_window, mem_write
-from tb.starve import CLASS_NAMES, Completer, CreditHold, Pump, Requester, tap_rx
+from tb.starve import CLASS_NAMES, Completer, CreditHold, Pump, Requester
 from tb.stream import CLS_CPL, CLS_P, tlp_class
 
 # -----------------------------------------------------------------------------
@@ -45,11 +45,12 @@ def cap_headers(port: int, cls: int) -> int:
 # Spent windows and their growth
 # -----------------------------------------------------------------------------
 class GrowthWatch:
-    """Every cycle in which a class's window is spent, and the UpdateFCs that follow.
+    """Every cycle in which a partner spends its whole window of a class, and the UpdateFCs that follow.
 
-    A window is spent when the core has received as many headers as its
-    presented limit allows, so the partner has nothing left of any limit it
-    can have heard of. The credits then held by stored TLPs are the window.
+    A window is spent when the partner starts a TLP with the last header
+    credit of the limit the core presents, so it has nothing left of any
+    limit it can have heard of. The window is the credits granted in all,
+    those of stored TLPs and of the one starting included.
     """
 
     def __init__(self, env, port: int, cls: int):
@@ -58,18 +59,25 @@ class GrowthWatch:
         self.cls = cls
         self.link = env.ports[port].link
         self.spends = []
-        tap_rx(env, port, self._accepted)
+        source = env.ports[port].source
+        gate = source.gate
 
-    def _accepted(self, data: bytes):
-        if tlp_class(data[0]) != self.cls:
-            return
+        def watched(tlp: bytes) -> bool:
+            taken = gate(tlp)
+            if taken and tlp_class(tlp[0]) == cls:
+                self._started()
+            return taken
+        source.gate = watched
+
+    def _started(self):
+        view = self.link.core_view[self.cls]
         limit_hdr, _ = self.link._read_limit(self.cls)
-        used_hdr = self.env.model.consumed[self.port][self.cls][0]
-        if (limit_hdr - used_hdr) % 256:
+        if view.available()[0] or view.hdr_limit != limit_hdr:
             return
-        window = self.env.model.outstanding[self.port][self.cls][0]
+        used_hdr = self.env.model.consumed[self.port][self.cls][0]
+        held_hdr = self.env.model.outstanding[self.port][self.cls][0]
         acked = self.last_ack(self.env.cycle)
-        self.spends.append(dict(cycle=self.env.cycle, limit=limit_hdr, window=window,
+        self.spends.append(dict(cycle=self.env.cycle, limit=limit_hdr, window=(limit_hdr - used_hdr + held_hdr) % 256,
                                 acked=None if acked is None else acked[2],
                                 since_ack=None if acked is None else self.env.cycle - acked[0]))
 
@@ -98,7 +106,10 @@ async def wait_growth(env, watch: GrowthWatch, spend: dict) -> int | None:
 
 
 async def settle_limit(env, port: int, cls: int, quiet: int) -> tuple[int, int]:
-    """Wait until a limit has stood, acknowledged and heard by the partner, for quiet cycles."""
+    """Wait until a limit has stood for quiet cycles, acknowledged and heard by the partner.
+
+    Further UpdateFCs of the same limit may come meanwhile, as the specification allows.
+    """
     link = env.ports[port].link
     start = env.cycle
     since = env.cycle
@@ -107,17 +118,15 @@ async def settle_limit(env, port: int, cls: int, quiet: int) -> tuple[int, int]:
         now = link._read_limit(cls)
         view = link.core_view[cls]
         acked = [entry for entry in link.ack_log if entry[1] == cls]
-        heard = (view is not None and view.hdr_limit == now[0] and view.data_limit == now[1]
+        heard = (view is not None and (view.hdr_limit, view.data_limit) == now
                  and not any(update[1] == cls for update in link.updates))
-        steady = (now == last and heard and not (link.updfc_req.read() >> cls) & 1
-                  and acked and acked[-1][2:] == now)
-        if not steady:
+        if now != last or not heard or not acked or acked[-1][2:] != now:
             since = env.cycle
             last = now
         elif env.cycle - since >= quiet:
             return now
-        if env.cycle - start > SETTLE_LIMIT:
-            env.error(f"port {port} {CLASS_NAMES[cls]} limit did not settle in {SETTLE_LIMIT} cycles")
+        if env.cycle - start > SETTLE_LIMIT + quiet:
+            env.error(f"port {port} {CLASS_NAMES[cls]} limit did not settle in {SETTLE_LIMIT + quiet} cycles")
         await env.cycles(1)
 
 
@@ -184,10 +193,9 @@ async def release_and_check(dut, env, hold: CreditHold, port: int, cls: int, don
     dut._log.info(f"port {port} {CLASS_NAMES[cls]} limits after the release: {read_limits(env, port)[cls]}")
 
 
-def check_precondition(spend: dict):
+def check_precondition(spend: dict, settled: tuple[int, int]):
     """The case needs a limit that has not changed since its last acknowledged UpdateFC."""
-    assert spend["acked"] == spend["limit"] and spend["since_ack"] >= QUIET_CYCLES, (
-        f"stimulus did not reach the case: {spend}")
+    assert spend["acked"] == spend["limit"] == settled[0], f"stimulus did not reach the case: {spend}"
 
 
 # -----------------------------------------------------------------------------
@@ -214,7 +222,7 @@ async def test_fc_growth_posted(dut):
     await env.wait_until(lambda: len(watch.spends) > before, SETTLE_LIMIT, f"port {port} posted window to be spent")
     spend = watch.spends[before]
     dut._log.info(watch.describe(spend))
-    check_precondition(spend)
+    check_precondition(spend, limit)
 
     measured = await wait_growth(env, watch, spend)
     passed = report(dut, "fc_growth_posted", port, CLS_P, spend, measured)
@@ -260,7 +268,7 @@ async def test_fc_growth_completion(dut):
                          f"port {port} completion window to be spent")
     spend = watch.spends[before]
     dut._log.info(watch.describe(spend))
-    check_precondition(spend)
+    check_precondition(spend, limit)
 
     measured = await wait_growth(env, watch, spend)
     passed = report(dut, "fc_growth_completion", port, CLS_CPL, spend, measured)
@@ -285,7 +293,7 @@ async def test_fc_growth_long_hold(dut):
 
     # Destination starved for thousands of cycles while the partner keeps its credits
     await starve_host(env, hold, writes.send, "posted")
-    await settle_limit(env, port, CLS_P, LONG_HOLD)
+    limit = await settle_limit(env, port, CLS_P, LONG_HOLD)
 
     # Writes kept queued, so every grown window is spent again
     start = env.cycle
@@ -303,7 +311,7 @@ async def test_fc_growth_long_hold(dut):
                 continue
             if checked == 1:
                 dut._log.info(watch.describe(spend))
-                check_precondition(spend)
+                check_precondition(spend, limit)
             measured = await wait_growth(env, watch, spend)
             results.append((spend, measured))
             if measured is None or measured > GROWTH_LIMIT:
