@@ -10,6 +10,8 @@ csw_store_free.sv
 csw_store_discard.sv
 csw_store.sv
 csw_queue_enq.sv
+csw_queue_stamp.sv
+csw_queue_ram.sv
 csw_queue.sv
 csw_fc_pool.sv
 csw_fc_update.sv

@@ -7,22 +7,22 @@ module csw_queue_enq
 #(
   parameter int NE = NUM_PORTS + 1
 ) (
-  input  logic                      i_clk,
-  input  logic                      i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Enqueuers
-  input  logic [NE-1:0]             i_enq_valid,
-  output logic [NE-1:0]             o_enq_ready,
-  input  logic [NE-1:0][PORT_W-1:0] i_enq_port,
-  input  logic [NE-1:0][1:0]        i_enq_cls,
-  input  desc_t [NE-1:0]            i_enq_desc,
+  input  logic  [NE-1:0]             i_enq_valid,
+  output logic  [NE-1:0]             o_enq_ready,
+  input  logic  [NE-1:0][PORT_W-1:0] i_enq_port,
+  input  logic  [NE-1:0][       1:0] i_enq_cls,
+  input  desc_t [NE-1:0]             i_enq_desc,
 
   // Chosen request, taken by the lists or held
-  output logic                      o_valid,
-  output logic [PORT_W-1:0]         o_port,
-  output logic [1:0]                o_cls,
-  output desc_t                     o_desc,
-  input  logic                      i_take
+  output logic               o_valid,
+  output logic  [PORT_W-1:0] o_port,
+  output logic  [       1:0] o_cls,
+  output desc_t              o_desc,
+  input  logic               i_take
 );
 
   localparam int NE_W = $clog2(NE);
@@ -52,8 +52,8 @@ module csw_queue_enq
     end
   end
 
-  assign o_port  = i_enq_port[pick];
-  assign o_cls   = i_enq_cls[pick];
+  assign o_port = i_enq_port[pick];
+  assign o_cls  = i_enq_cls[pick];
   // The queue writes the stamp, so none is passed on
   always_comb begin
     o_desc       = i_enq_desc[pick];
@@ -61,7 +61,7 @@ module csw_queue_enq
   end
 
   always_comb begin
-    o_enq_ready = '0;
+    o_enq_ready       = '0;
     o_enq_ready[pick] = i_take;
   end
 
@@ -81,14 +81,16 @@ module csw_queue_enq
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_one_accept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_enq_ready));
-  a_ready_with_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_enq_ready & ~i_enq_valid) == '0);
-  a_take_chosen : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_take |-> o_valid);
-  a_held_stays : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_take |=> o_valid && pick == $past(pick));
+  a_one_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_enq_ready));
+  a_ready_with_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_enq_ready & ~i_enq_valid) == '0);
+  a_take_chosen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid);
+  a_held_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_take |=> o_valid);
+  a_held_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && !i_take |=> $stable(pick));
 
   // A waiting enqueuer is taken before any other enqueuer is taken twice
   logic [NE-1:0][NE_W:0] passed_r;
@@ -108,8 +110,8 @@ module csw_queue_enq
   end
 
   for (genvar i = 0; i < NE; i++) begin : g_fair_chk
-    a_fair : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(passed_r[i]) < NE);
+    a_fair :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(passed_r[i]) < NE);
   end
 `endif
 

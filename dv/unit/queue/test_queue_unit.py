@@ -15,6 +15,8 @@ SOURCES = [
     "csw_pkg.sv",
     "csw_ram_sp.sv",
     "csw_queue_enq.sv",
+    "csw_queue_stamp.sv",
+    "csw_queue_ram.sv",
     "csw_queue.sv",
 ]
 
