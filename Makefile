@@ -112,8 +112,8 @@ SIZE_TARGETS   := $(addprefix size-,$(BUILDS))
 
 synth: $(SYNTH_TARGETS)
 
-# Hierarchical count per unit: generic Yosys cells with the macros as black
-# boxes, beside the flow's flat count of mapped standard cells
+# Hierarchical count per unit: generic Yosys cells and flops with the macros
+# as black boxes, beside the flow's flat count of mapped standard cells
 size: $(SIZE_TARGETS)
 
 $(SIZE_TARGETS): size-%:
@@ -121,7 +121,7 @@ $(SIZE_TARGETS): size-%:
 	@TMPDIR=/tmp yosys -q -l $(SIZE_DIR)/$*.log \
 	  -p "read_verilog syn/fakeram_stubs.v; read_slang -DSYNTHESIS -DCSW_ASAP7_MACROS --keep-hierarchy --top $(TOP) $(PARAMS_$*) -F $(FILE_LIST); synth -top $(TOP) -noabc; stat" \
 	  >/dev/null 2>&1 || { echo "size $*: Yosys failed, log in $(SIZE_DIR)/$*.log"; exit 1; }
-	@echo "size $*: hierarchical count"
+	@echo "size $*: hierarchical count of cells and flops"
 	@awk -f syn/size.awk $(SIZE_DIR)/$*.log
 
 # TMPDIR is kept short because abc inside Yosys can hang under a long one
