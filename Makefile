@@ -36,11 +36,12 @@ SLANG_LINT     := slang -q --top $(TOP) -Wextra -Wno-useless-cast -Werror
 SLANG_DRIVERS  := slang -q --top $(TOP) -DSYNTHESIS \
                   -Werror=unassigned-variable -Werror=undriven-port -Werror=inferred-latch
 HEADER_LINT    := gcc -std=c99 -Wall -Wextra -Werror -fsyntax-only -x c
+FORMAT         := verible-verilog-format --flagfile=$(CURDIR)/syn/verible.flags
 
 LINT_TARGETS   := $(addprefix lint-,$(BUILDS))
 ELAB_TARGETS   := $(addprefix elab-,$(BUILDS))
 
-.PHONY: help lint lint-regs test test-minimum elab model mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
+.PHONY: help lint lint-regs lint-format test test-minimum elab model mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 help:
 	@echo "targets: lint test test-minimum elab model mutants size synth clean"
@@ -50,7 +51,7 @@ help:
 # Lint
 # =============================================================================
 
-lint: $(LINT_TARGETS) lint-regs
+lint: $(LINT_TARGETS) lint-regs lint-format
 
 $(LINT_TARGETS): lint-%:
 	$(VERILATOR_LINT) $(PARAMS_$*) $(WAIVERS) -F $(FILE_LIST)
@@ -61,6 +62,22 @@ $(LINT_TARGETS): lint-%:
 lint-regs:
 	$(HEADER_LINT) $(REGS_HEADER)
 	@echo "lint regs: clean"
+
+# Verible exits 0 on a file it cannot parse when run with --verify, so every
+# file is formatted once without it to catch parse errors
+lint-format:
+	@command -v verible-verilog-format >/dev/null \
+	  || { echo "lint format: verible-verilog-format is not on PATH"; exit 1; }
+	@failed=0; \
+	for file in $$(sed 's://.*::' $(FILE_LIST) | awk 'NF { print "$(dir $(FILE_LIST))" $$1 }'); do \
+	  if ! $(FORMAT) $$file >/dev/null; then \
+	    echo "lint format: $$file does not parse"; failed=1; \
+	  elif ! $(FORMAT) --verify $$file 2>/dev/null; then \
+	    echo "lint format: $$file differs from verible-verilog-format"; failed=1; \
+	  fi; \
+	done; \
+	test $$failed = 0
+	@echo "lint format: clean"
 
 # =============================================================================
 # Simulation
