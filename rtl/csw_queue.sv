@@ -301,6 +301,9 @@ module csw_queue
 
     // Verible breaks a wrapped property inside its sampled-value calls
     // verilog_format: off
+    a_enq_not_own : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_enq_valid[i] && i_enq_cls[i] == CLS_P |->
+        int'(i_enq_desc[i].stamp_src) != int'(i_enq_port[i]));
     a_enq_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_enq_valid[i] && !o_enq_ready[i] |=>
         i_enq_valid[i] && $stable(i_enq_port[i]) && $stable(i_enq_cls[i]) &&
@@ -326,7 +329,7 @@ module csw_queue
   for (genvar e = 0; e < PORTS; e++) begin : g_port_chk
     a_posted_stamp : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       head_valid_r[e*NUM_CLS+POSTED] |->
-        u_stamp.p_deq_r[e][src_index(head_src[e*NUM_CLS+POSTED])] ==
+        u_stamp.p_deq[e][src_index(head_src[e*NUM_CLS+POSTED])] ==
           (stage_hit[e*NUM_CLS+POSTED] && stage_enq ? stamp : head_stamp[e*NUM_CLS+POSTED]));
   end
   // verilog_format: on
@@ -425,7 +428,7 @@ module csw_queue
         int
         uncounted = (stage_enq && int'(u_stamp.fix_list_r) == e * NUM_CLS + POSTED) ? 1 : 0;
         for (int s = 0; s < NSRC; s++) begin
-          outstanding += int'(STAMP_W'(u_stamp.p_enq_r[e][s] - u_stamp.p_deq_r[e][s]));
+          outstanding += int'(STAMP_W'(u_stamp.p_enq[e][s] - u_stamp.p_deq[e][s]));
         end
         a_posted_counts : assert (outstanding + uncounted == shadow_q[e*NUM_CLS+POSTED].size());
       end

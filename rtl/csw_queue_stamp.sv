@@ -149,8 +149,8 @@ module csw_queue_stamp
   logic                                      fix_ro_r;
   logic [STAMP_W-1:0]                        fix_stamp_r;  // stamp of a read head
 
-  logic [  PORTS-1:0][NSRC-1:0][STAMP_W-1:0] p_enq_r;
-  logic [  PORTS-1:0][NSRC-1:0][STAMP_W-1:0] p_deq_r;
+  logic [  PORTS-1:0][NSRC-1:0][STAMP_W-1:0] p_enq;
+  logic [  PORTS-1:0][NSRC-1:0][STAMP_W-1:0] p_deq;
 
   logic [     NL-1:0]                        fix_hit;
 
@@ -166,8 +166,8 @@ module csw_queue_stamp
   logic [STAMP_W-1:0] sel_enq_next;
   logic [STAMP_W-1:0] fix_stamp;
 
-  assign sel_enq_count = count_of(p_enq_r, fix_port_r, fix_src_r);
-  assign sel_deq_count = count_of(p_deq_r, fix_port_r, fix_src_r);
+  assign sel_enq_count = count_of(p_enq, fix_port_r, fix_src_r);
+  assign sel_deq_count = count_of(p_deq, fix_port_r, fix_src_r);
   assign sel_enq_next  = increment(sel_enq_count);
   assign fix_stamp     = fix_enq_r ? sel_enq_count : fix_stamp_r;
 
@@ -283,21 +283,34 @@ module csw_queue_stamp
   // ===========================================================================
   // Posted counts
   // ===========================================================================
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      p_enq_r <= '0;
-      p_deq_r <= '0;
-    end else begin
-      for (int e = 0; e < PORTS; e++) begin
-        for (int s = 0; s < NSRC; s++) begin
-          if (fix_valid_r && fix_enq_r && fix_cls_r == CLS_P &&
-              fix_port_r == PORT_IW'(e) && fix_src_r == SRC_IW'(s)) begin
-            p_enq_r[e][s] <= sel_enq_next;
-          end
-          if (posted_deq[e] && posted_src[e] == SRC_IW'(s)) begin
-            p_deq_r[e][s] <= posted_after[e];
+  // No TLP goes back out of its ingress port, so the counts of a port for
+  // its own source stay zero and keep no flops
+  for (genvar e = 0; e < PORTS; e++) begin : g_count_port
+    for (genvar s = 0; s < NSRC; s++) begin : g_count_src
+      if (s == e) begin : g_own
+        assign p_enq[e][s] = '0;
+        assign p_deq[e][s] = '0;
+      end else begin : g_count
+        logic [STAMP_W-1:0] enq_r;
+        logic [STAMP_W-1:0] deq_r;
+
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            enq_r <= '0;
+            deq_r <= '0;
+          end else begin
+            if (fix_valid_r && fix_enq_r && fix_cls_r == CLS_P &&
+                fix_port_r == PORT_IW'(e) && fix_src_r == SRC_IW'(s)) begin
+              enq_r <= sel_enq_next;
+            end
+            if (posted_deq[e] && posted_src[e] == SRC_IW'(s)) begin
+              deq_r <= posted_after[e];
+            end
           end
         end
+
+        assign p_enq[e][s] = enq_r;
+        assign p_deq[e][s] = deq_r;
       end
     end
   end

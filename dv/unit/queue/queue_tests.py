@@ -160,6 +160,12 @@ class QueueEnv:
             weights = self.port_weight or [1] * self.ports
             port = rng.choices(range(self.ports), weights)[0]
             cls = rng.choices(range(NUM_CLS), self.cls_weight)[0]
+            if cls == CLS_P and port == src.index:
+                # No TLP goes back out of its ingress port
+                others = [p for p in range(self.ports) if p != port and weights[p]]
+                if not others:
+                    continue
+                port = rng.choice(others)
             desc = self.make_desc(src.index, cls)
             if desc is not None:
                 src.req = (port, cls, desc)
@@ -420,13 +426,13 @@ async def stamp_wrap(dut):
     env.deq_rate = 1.0
     env.port_weight = [1] + [0] * (env.ports - 1)
     env.cls_weight = [12, 1, 1]
-    env.active = {0}
+    env.active = {1}
     env.free_delay = 1
-    while env.model.p_deq_total[0][0] < 2048 + 300 and env.cycle < 60000:
+    while env.model.p_deq_total[0][1] < 2048 + 300 and env.cycle < 60000:
         await env.step()
-    wrapped = env.model.p_deq_total[0][0]
+    wrapped = env.model.p_deq_total[0][1]
     await env.drain()
-    dut._log.info("%d posted TLPs from source 0 left port 0 in %d cycles", wrapped, env.cycle)
+    dut._log.info("%d posted TLPs from source 1 left port 0 in %d cycles", wrapped, env.cycle)
     assert env.cycle < 60000, "stamp wrap not reached"
 
 
@@ -587,7 +593,7 @@ async def reset_mid_traffic(dut):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def enqueue_fairness(dut):
-    """Enqueuers 0 and 1 share a list while the last enqueuer feeds another list"""
+    """Enqueuer 1 and the local writer share a list while enqueuer 0 feeds another list"""
     env = QueueEnv(dut)
     await env.start()
     env.gap_limit = env.busy_gap
@@ -596,15 +602,16 @@ async def enqueue_fairness(dut):
     env.free_delay = 0
     shared = (0, CLS_P)
     other = (env.ports - 1, CLS_P)
-    third = env.ne - 1
+    contenders = (1, env.ne - 1)
+    third = 0
     rounds = 300
-    for index in (0, 1):
+    for index in contenders:
         env.sources[index].script = [(0, *shared, None)] * rounds
     env.sources[third].script = [(0, *other, None)] * rounds
 
     # Each contender is taken before any other enqueuer is taken twice
-    served = {0: 0, 1: 0, third: 0}
-    others_since = {0: 0, 1: 0, third: 0}
+    served = {index: 0 for index in (*contenders, third)}
+    others_since = {index: 0 for index in (*contenders, third)}
     cycles = 0
     while min(served.values()) < 100:
         await env.step()
@@ -642,7 +649,7 @@ async def enqueue_rate(dut):
     rounds = 200
     targets = []
     for index in range(env.ne):
-        target = (index % env.ports, CLS_P) if index < env.ports else (0, CLS_NP)
+        target = ((index + 1) % env.ports, CLS_P) if index < env.ports else (0, CLS_NP)
         targets.append(target)
         env.sources[index].script = [(0, *target, None)] * rounds
 
@@ -739,7 +746,7 @@ async def port_empty(dut):
     # it may leave, so the port is empty again as soon as possible
     for port in range(env.ports):
         for cls in (CLS_P, CLS_NP, CLS_CPL):
-            env.sources[0].script.append((0, port, cls, {"ro": 0}))
+            env.sources[env.ne - 1].script.append((0, port, cls, {"ro": 0}))
             for _ in range(40):
                 await env.step()
                 l = env.list_index(port, cls)
