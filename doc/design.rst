@@ -403,11 +403,12 @@ under, and ``o_route_up`` includes it while it waits.
 
 Each egress port has a posted, a non-posted and a completion list. Each list
 keeps its whole head descriptor (``desc_t``, 60 bits) in flops, with a valid
-flag, an eligibility flag and its tail cell. The other descriptors of a list
-live in a descriptor RAM of four banks of 256 entries, indexed by cell like
-the store: the entry of a queued TLP's head cell holds the descriptor queued
-behind it. An enqueue behind a non-empty list is one RAM write, at the entry of
-the tail cell, and a dequeue is one RAM read, at the entry of the head cell.
+flag and its tail cell, and a non-posted or completion list also keeps an
+eligibility flag. The other descriptors of a list live in a descriptor RAM of
+four banks of 256 entries, indexed by cell like the store: the entry of a
+queued TLP's head cell holds the descriptor queued behind it. An enqueue
+behind a non-empty list is one RAM write, at the entry of the tail cell, and a
+dequeue is one RAM read, at the entry of the head cell.
 
 One enqueue is taken per cycle for the whole queue. A taken enqueue that
 finds its list empty loads the head flops in the same cycle, and everything
@@ -416,6 +417,22 @@ behind a non-empty list) is done one cycle later by the stamp stage, from
 registered state. The posted-count multiplexers are used by the stamp stage
 alone. A dequeue (``i_deq``) only gates register loads, so the egress's launch
 decision is followed by no queue logic in the same cycle.
+
+The unit is split along its stages into the modules listed in the following
+table. Each module is one file, and ``csw_queue`` connects the others by name.
+
+===================== ========================================================
+Module                Contents
+===================== ========================================================
+``csw_queue``         Head and tail flops, list flags, head loads and the
+                      enqueue bypass, outputs, port occupancy, the shadow
+                      lists that check order and stamps in simulation
+``csw_queue_enq``     Round-robin choice of one enqueuer per cycle
+``csw_queue_stamp``   Stamp stage, posted counts, eligibility flags of the
+                      non-posted and completion heads
+``csw_queue_ram``     Descriptor RAM banks, the pending tail write, next-head
+                      read arbitration and the read data register
+===================== ========================================================
 
 4.2 Enqueue
 -----------
@@ -546,6 +563,62 @@ it. The flag is decoded from flops, so it describes the lists as they stand
 at the start of the cycle. An enqueue taken in cycle t is listed from cycle
 t+1, and in cycle t its enqueuer still holds it and reports itself busy, so
 no cycle exists in which a TLP accepted for port e is seen by neither.
+
+4.8 Registers
+-------------
+
+Every register array of the queue is kept for the cycle it covers, as listed
+in the following table. The figures are register bits of the RTL for the
+default build, where a descriptor (``desc_t``) has 60 bits, a posted count 11,
+and there are 15 lists, 5 egress ports and 6 sources. ``make size`` counts the
+unit's flops after synthesis (section 10).
+
+====================== ===== =====================================================
+Register               Flops Cycle it covers
+====================== ===== =====================================================
+Head descriptors       900   The launch. The egress chooses and launches from
+                             the head flops in the cycle a head is eligible,
+                             with its cells and credits, so the idle path reads
+                             no RAM. A head fetched at launch from the slot of
+                             the previous head cell can find that cell reused
+                             after a long credit stall (AR-01) and costs two to
+                             three cycles of the idle path (AR-02).
+Posted counts          550   The stamp stage and the departure. ``P_enq`` gives
+                             the stamp and ``P_deq`` the eligibility in the
+                             cycle after an enqueue or a read head, and a posted
+                             departure advances ``P_deq`` in its own cycle.
+                             Eleven bits keep the modular compare exact
+                             (section 4.4).
+Tail cells             150   The enqueue. An enqueue behind a non-empty list
+                             writes the RAM entry of the list's last cell, which
+                             no other state holds.
+Pending tail write     71    The stamp stage. The descriptor is taken in one
+                             cycle and its stamp is known in the next. The write
+                             then waits while a read of its own entry is pending
+                             (section 4.3).
+Read data              60    The head load. The macro output is valid for one
+                             cycle, and the head load, the one-entry compare and
+                             the stamp stage start from this register.
+Stamp stage            27    The posted-count multiplexers, which are kept off the
+                             enqueue path (list, port, class, source, Relaxed
+                             Ordering, the stamp of a read head).
+List flags             75    Valid, one entry, next head on its way, read not yet
+                             issued, and the blockers of the pending write, per
+                             list.
+Read pipeline          22    The read issue, the macro cycle and the head load
+                             (list and bank of the read in flight, the read and
+                             enqueue pointers, the cycle skips of section 4.2).
+Eligibility            10    A non-posted or completion head that has been
+                             reached stays eligible. Posted heads keep no flag.
+====================== ===== =====================================================
+
+The posted counts of a port for its own source would never change, because
+no TLP goes back out of its ingress port, so they are constant zero and keep
+no flops. That leaves 550 of the 660 count flops of a full table. An assertion
+checks that no posted enqueue names its own egress port as ``stamp_src``. An
+ingress UR completion queued to its own port therefore compares against zero
+counts and is eligible at once, which is correct because no posted TLP of that
+source can be listed there.
 
 5. Flow Control and Cell Accounting
 ===================================
@@ -1144,8 +1217,9 @@ Unit            Budget  Measured Largest parts
                                  five 128-bit halves and the upper-half register
                                  on ports 1 to 4); request header fields held
                                  for the flush's UR completion
-``csw_queue``   4,000   6,783    Whole head descriptors (900 flops), posted counts
-                                 (660 flops), the stamp stage
+``csw_queue``   4,000   6,714    1,864 flops: whole head descriptors (900), posted
+                                 counts (550), tail cells (150), the stamp stage
+                                 and the descriptor read and write registers
 ``csw_fc``      3,000   6,330    Partner limits and consumed counts, 40 bits per
                                  class and port; receive occupancy for the flush
 ``csw_cfg``     5,500   4,611    Five Type 1 headers with the PM, PCI Express and
