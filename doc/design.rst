@@ -893,10 +893,11 @@ the routing fields of each (``bridge_cfg_t``) and its error controls
 (``bridge_err_cfg_t``). It serves one request at a time. Type 0 requests go to
 the upstream bridge, which captures its bus number from every Type 0 write.
 Type 1 requests on the internal bus reach downstream bridge device+1 for
-function 0, and get UR otherwise. The completion is handed to the local
+function 0, and get UR otherwise. The completion is offered to the local
 writer, which writes it into the request's head cell and enqueues it on port
 0's completion list with ``stamp_src`` 5 and the request's credits to return
-(non-posted, data credits of the request).
+(non-posted, data credits of the request). The completion stays on offer
+until the writer has enqueued it, so the writer keeps no copy of it.
 
 A request takes three cycles, as the following table shows.
 
@@ -905,7 +906,7 @@ Cycle State        Work
 ===== ============ ==========================================================
 0     ``S_IDLE``   Request accepted, offset decoded to a slot, write performed
 1     ``S_READ``   Read multiplexers of the five bridges, read data registered
-2     ``S_CPL``    Completion presented until the local writer takes it
+2     ``S_CPL``    Completion presented until the local writer enqueues it
 ===== ============ ==========================================================
 
 The 10-bit dword index is decoded once, in ``csw_cfg``, into one of 32 slots
@@ -928,6 +929,30 @@ supported. The Link Control 2 fields are the only flops on
 ``i_sticky_rst_n``. The counters are held in ``csw_err``, which keeps them over
 the core reset. The upstream bridge's Secondary Bus Reset leaves as
 ``o_up_sec_reset``, and ``csw_top`` turns it into the hot reset of ports 1 to 4.
+
+The flops of ``csw_cfg`` are listed in the following table. Each is either a
+register bit of the register map or covers the cycles between the request's
+acceptance and its enqueue, when ingress 0 has already released the request.
+
+========================================= ============ ==========================================
+Flops                                     Count        Covers
+========================================= ============ ==========================================
+Writable and status bits, upstream bridge 224          Register bits of the register map
+Same, each downstream bridge              234          Register bits (216 without hot-plug and
+                                                       INTx, which remove Interrupt Line and
+                                                       Interrupt Disable)
+Captured bus number                       8            Register bit (Type 0 write capture)
+Sequencing state                          2            Accept, read and completion cycles
+Write, UR, target bridge and slot         10           Accept to read, read to enqueue
+Head cell, Requester ID, Tag, TC,         46           Accept to enqueue, for the completion
+attributes and request credits                         header and descriptor
+Read data                                 32           Read cycle to enqueue, so a status bit set
+                                                       after the read does not change it
+========================================= ============ ==========================================
+
+The Completer ID has no flops. Only an accepted request writes a bus number,
+so the upstream bridge's bus and the internal bus hold while the completion
+waits, and the ID is built from them and the target bridge.
 
 The slot registers live in ``csw_svc``. ``csw_cfg`` reads 68h of a
 downstream bridge from ``i_slot_ctl`` beside the bridge multiplexers, builds
@@ -952,10 +977,13 @@ The writer serves one TLP at a time from three kinds of request, chosen by a
 round robin over six slots: the configuration completion, the flush UR of
 each of ports 1 to 4, and the message. The message slot is shared by the
 error reporter and the port services through a one-flop round robin, which
-holds the source on offer until it is taken. A chosen request is captured in
-one job register, its cell is written through the store's local write slot,
-and the TLP is enqueued after the write has been granted. The kinds are
-listed in the following table.
+holds the source on offer until it is taken. The writer registers only the
+slot it has chosen, which is also the round-robin pointer. Every source holds
+its request still until it is released, so the header dwords are built from
+the source's own registers while the cell is written through the store's
+local write slot, and the TLP is enqueued after the write has been granted.
+The source is released (its ready is high) in the cycle of the enqueue. The
+kinds are listed in the following table.
 
 ======================= ============= ========== ========= ========= ==========
 Request                 Cell          List       stamp_src ret_src   ret_cls
@@ -981,13 +1009,28 @@ not the writer's and are not counted.
 
 At most 8 local cells are in use, which is the local writer's floor in the
 store. A counter rises at each message write grant and falls by the number of
-egress departures that name source 5 in a cycle. A message is not taken while
+egress departures that name source 5 in a cycle. A message is not chosen while
 the counter is at 8 or the preallocation is not valid, and other requests
-keep being served meanwhile. A flush UR of port n is not taken until the flush
+keep being served meanwhile. A flush UR of port n is not chosen until the flush
 has seen ingress n idle (section 8.2), and ``i_flush_ur`` of the reporting
 unit pulses when it is enqueued. Assertions check that each UR handed over is
-enqueued exactly once, in the order taken, and that the local cells never
-exceed 8.
+enqueued exactly once, in the order taken, that the chosen source holds its
+request until the enqueue, and that the local cells never exceed 8.
+
+The writer's flops are listed in the following table.
+
+===================== ===== =====================================================
+Flops                 Count Covers
+===================== ===== =====================================================
+Sequencing state      2     Write and enqueue cycles of the job
+Chosen slot           3     Job from grant to enqueue, then the round-robin
+                            pointer (reset to slot 5, so slot 0 goes first)
+Completer bus         8     A flush UR's Completer ID, taken at the grant because
+                            a bus number write can land while the UR waits
+Message cell          10    Write grant to enqueue, the popped preallocated cell
+Local cells in use    4     0 to 8 message cells in the store
+===================== ===== =====================================================
+
 
 8.2 Flush Sequencing and Link Enables
 -------------------------------------
@@ -1049,7 +1092,7 @@ The set pulses (``o_err_set``) are combinational from the events and the
 bridge's enables, in the cycle of the event, and ``csw_cfg`` ORs them into its
 RW1C bits at the next edge. The message requests come from the same terms. A
 request sets the pending flag of its bridge and severity, and the flag clears
-when the writer takes the message. A request in the cycle of that hand-over
+when the writer releases the message at its enqueue. A request in the cycle of that hand-over
 keeps the flag set, so no error is lost to the clear.
 
 The offer (``o_msg_valid``, ``o_msg``) is registered and is loaded only while
@@ -1203,7 +1246,7 @@ read. The slot outputs come straight from Slot Control flops.
 A Set_Slot_Power_Limit is owed to port k on a rising ``link_up`` with Auto
 Slot Power Limit Disable clear, or on a write to 64h while the link is up. A
 second flag marks the port's message as queued from the cycle the local
-writer takes it until the egress of port k returns a local TLP, which on
+writer enqueues it until the egress of port k returns a local TLP, which on
 ports 1 to 4 can only be that message. A request made while the flag is set
 is merged with the queued message, so a starved or empty slot holds at most
 one of the local writer's eight cells.
@@ -1218,7 +1261,7 @@ after Interrupt Disable, outside the link clearing. The swizzle is a fixed
 rotation of each port's four bits, and the aggregate is the OR of the four
 rotated vectors. The sent state is four flops. While the aggregate differs
 from the sent state, the lowest differing wire is registered as a request,
-and the sent bit changes when the writer takes it. A request is never
+and the sent bit changes when the writer enqueues it. A request is never
 withdrawn, so a wire that changes back while its request waits is sent once
 in the stale direction and corrected by the next comparison.
 

@@ -236,7 +236,6 @@ module csw_cfg
   logic [2:0]             tc_r;
   logic [2:0]             attr_r;
   logic [TLP_DCRED_W-1:0] req_data_r;
-  logic [15:0]            cpl_id_r;
   logic [31:0]            data_r;
   logic                   with_data;
   logic [15:0]            cpl_id;
@@ -267,7 +266,8 @@ module csw_cfg
     assign rd_value = rd_data[target_r];
   end
 
-  // Absent devices answer with the upstream bridge's ID
+  // Absent devices answer with the upstream bridge's ID. Only an accepted
+  // request writes the bus numbers, so the ID holds while the completion waits.
   always_comb begin
     if (ur_r || (target_r == '0)) begin
       cpl_id = {own_bus_r, 5'd0, 3'd0};
@@ -286,7 +286,6 @@ module csw_cfg
       req_data_r  <= i_req.req_data;
     end
     if (state_r == S_READ) begin
-      cpl_id_r    <= cpl_id;
       data_r      <= with_data ? rd_value : '0;
     end
   end
@@ -294,7 +293,7 @@ module csw_cfg
   always_comb begin
     o_cpl            = '0;
     o_cpl.head_cell  = head_cell_r;
-    o_cpl.cpl_id     = cpl_id_r;
+    o_cpl.cpl_id     = cpl_id;
     o_cpl.status     = ur_r ? CPL_UR : CPL_SC;
     o_cpl.with_data  = with_data;
     o_cpl.data       = data_r;

@@ -58,6 +58,7 @@ module csw_err_writer
   localparam int REQ_MSG    = NUM_PORTS;
   localparam int USED_W     = $clog2(LOCAL_CELLS + 1);
   localparam int RET_W      = $clog2(NUM_PORTS + 1);
+  localparam int JOB_W      = $clog2(REQ_N);
 
   // ===========================================================================
   // Request arbitration
@@ -72,14 +73,18 @@ module csw_err_writer
   } state_e;
 
   state_e            state_r;
+  logic [JOB_W-1:0]  job_r;
   logic [USED_W-1:0] used_r;
   logic              cell_free;
   logic [REQ_N-1:0]  req;
-  logic [REQ_N-1:0]  prio_r;
+  logic [REQ_N-1:0]  prio;
   logic [REQ_N-1:0]  req_high;
   logic [REQ_N-1:0]  req_pick;
   logic [REQ_N-1:0]  gnt;
   logic              accept;
+  logic              done;
+  logic [JOB_W-1:0]  gnt_index;
+  logic [REQ_N-1:0]  job_hot;
 
   assign cell_free = (used_r != USED_W'(LOCAL_CELLS)) && i_pre_valid;
 
@@ -89,43 +94,86 @@ module csw_err_writer
     assign req[n] = i_ur_valid[n] && i_ur_open[n];
   end
 
-  assign req_high = req & prio_r;
-  assign req_pick = (req_high != '0) ? req_high : req;
-  assign gnt      = (state_r == S_IDLE) ? (req_pick & ~(req_pick - 1'b1)) : '0;
-  assign accept   = (gnt != '0);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prio_r <= '1;
-    end else if (accept) begin
-      prio_r <= ~((gnt << 1) - 1'b1);
+  // Round robin from the slot after the job served last
+  always_comb begin
+    for (int r = 0; r < REQ_N; r++) begin
+      prio[r] = (JOB_W'(r) > job_r);
     end
   end
 
-  assign o_cpl_ready = gnt[0];
-  assign o_msg_ready = gnt[REQ_MSG];
-  assign o_ur_ready  = {gnt[NUM_PORTS-1:1], 1'b0};
+  assign req_high = req & prio;
+  assign req_pick = (req_high != '0) ? req_high : req;
+  assign gnt      = (state_r == S_IDLE) ? (req_pick & ~(req_pick - 1'b1)) : '0;
+  assign accept   = (gnt != '0);
+  assign done     = (state_r == S_ENQ) && i_enq_ready;
+
+  always_comb begin
+    gnt_index = '0;
+    for (int r = 0; r < REQ_N; r++) begin
+      if (gnt[r]) begin
+        gnt_index = JOB_W'(r);
+      end
+    end
+  end
+
+  // The job register is also the round-robin pointer, so it is reset to the
+  // last slot and the first grant after reset goes to the lowest request.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_r <= JOB_W'(REQ_MSG);
+    end else if (accept) begin
+      job_r <= gnt_index;
+    end
+  end
+
+  for (genvar r = 0; r < REQ_N; r++) begin : g_job_hot
+    assign job_hot[r] = (job_r == JOB_W'(r));
+  end
+
+  // Every source holds its request until the enqueue, so the writer keeps
+  // no copy of it. The source is released in the enqueue cycle.
+  assign o_cpl_ready = done && job_hot[0];
+  assign o_msg_ready = done && job_hot[REQ_MSG];
+  assign o_ur_ready  = done ? {job_hot[NUM_PORTS-1:1], 1'b0} : '0;
 
   // ===========================================================================
-  // Job register
+  // Job fields
   // ===========================================================================
-  cpl_gen_t         cpl_r;
-  logic [31:0]      data_r;
-  logic             msg_r;
-  logic [SRC_W-1:0] stamp_src_r;
-  logic             ro_r;
-  logic [2:0]       routing_r;
-  logic [7:0]       code_r;
+  // The Completer ID of a flush UR names its bridge. A bus number write can
+  // land while the UR waits for the store, so the bus is taken at the grant.
+  // The device and function are constants of the port.
+  logic              msg_job;
+  logic              ur_job;
+  logic [7:0]        gnt_bus;
+  logic [7:0]        ur_bus_r;
   logic [CELL_W-1:0] msg_cell_r;
-  cpl_gen_t         ur_cpl;
-  ur_req_t          ur_pick;
+  cpl_gen_t          cpl;
+  ur_req_t           ur_pick;
   logic [PORT_W-1:0] ur_port;
+
+  assign msg_job = job_hot[REQ_MSG];
+  assign ur_job  = !job_hot[0] && !msg_job;
+
+  always_comb begin
+    gnt_bus = '0;
+    for (int n = 1; n < NUM_PORTS; n++) begin
+      if (gnt[n]) begin
+        gnt_bus = i_err_cfg[n].bdf[15:8];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (gnt[NUM_PORTS-1:1] != '0) begin
+      ur_bus_r <= gnt_bus;
+    end
+  end
 
   always_comb begin
     ur_pick = '0;
     ur_port = '0;
     for (int n = 1; n < NUM_PORTS; n++) begin
-      if (gnt[n]) begin
+      if (job_hot[n]) begin
         ur_pick = i_ur[n];
         ur_port = PORT_W'(n);
       end
@@ -133,62 +181,32 @@ module csw_err_writer
   end
 
   always_comb begin
-    ur_cpl            = '0;
-    ur_cpl.head_cell  = ur_pick.head_cell;
-    ur_cpl.port       = PORT_W'(ur_pick.ret_src);
-    ur_cpl.cpl_id     = i_err_cfg[ur_port].bdf;
-    ur_cpl.status     = CPL_UR;
-    ur_cpl.req_id     = ur_pick.req_id;
-    ur_cpl.tag        = ur_pick.tag;
-    ur_cpl.tc         = ur_pick.tc;
-    ur_cpl.attr       = ur_pick.attr;
-    ur_cpl.ret_src    = ur_pick.ret_src;
-    ur_cpl.ret_cls    = ur_pick.ret_cls;
-    ur_cpl.ret_data   = ur_pick.ret_data;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      msg_r       <= gnt[REQ_MSG];
-      stamp_src_r <= (gnt[0] || gnt[REQ_MSG]) ? SRC_LOCAL : SRC_W'(ur_port);
-      ro_r        <= gnt[0] && i_cpl.attr[1];
-      routing_r   <= i_msg.routing;
-      code_r      <= i_msg.code;
-      if (gnt[0]) begin
-        cpl_r <= i_cpl;
-      end else if (gnt[REQ_MSG]) begin
-        cpl_r           <= '0;
-        cpl_r.port      <= i_msg.port;
-        cpl_r.req_id    <= i_msg.req_id;
-        cpl_r.with_data <= i_msg.with_data;
-      end else begin
-        cpl_r <= ur_cpl;
-      end
+    cpl = '0;
+    if (job_hot[0]) begin
+      cpl = i_cpl;
+    end else if (msg_job) begin
+      cpl.port      = i_msg.port;
+      cpl.req_id    = i_msg.req_id;
+      cpl.with_data = i_msg.with_data;
+      cpl.data      = i_msg.data;
+    end else begin
+      cpl.head_cell = ur_pick.head_cell;
+      cpl.port      = PORT_W'(ur_pick.ret_src);
+      cpl.cpl_id    = {ur_bus_r, i_err_cfg[ur_port].bdf[7:0]};
+      cpl.status    = CPL_UR;
+      cpl.req_id    = ur_pick.req_id;
+      cpl.tag       = ur_pick.tag;
+      cpl.tc        = ur_pick.tc;
+      cpl.attr      = ur_pick.attr;
+      cpl.ret_src   = ur_pick.ret_src;
+      cpl.ret_cls   = ur_pick.ret_cls;
+      cpl.ret_data  = ur_pick.ret_data;
     end
   end
 
-  // The data dword is read only under with_data, so a UR leaves it as it is
-  always_ff @(posedge i_clk) begin
-    if (gnt[0] || gnt[REQ_MSG]) begin
-      data_r <= gnt[0] ? i_cpl.data : i_msg.data;
-    end
-  end
-
-  // Flush UR of a port, from the handoff to its enqueue
-  logic [NUM_PORTS-1:0] ur_held_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ur_held_r <= '0;
-    end else if (accept) begin
-      ur_held_r <= {gnt[NUM_PORTS-1:1], 1'b0};
-    end else if ((state_r == S_ENQ) && i_enq_ready) begin
-      ur_held_r <= '0;
-    end
-  end
-
-  assign o_ur_busy  = ur_held_r | i_ur_valid;
-  assign o_flush_ur = ((state_r == S_ENQ) && i_enq_ready) ? ur_held_r : '0;
+  // A flush UR stays offered until its enqueue
+  assign o_ur_busy  = i_ur_valid;
+  assign o_flush_ur = done ? {job_hot[NUM_PORTS-1:1], 1'b0} : '0;
 
   // ===========================================================================
   // Sequencing
@@ -227,48 +245,48 @@ module csw_err_writer
   logic [31:0] msg_dw0;
   logic [31:0] msg_dw1;
 
-  assign cpl_dw0 = {cpl_r.with_data ? FMT_3DW_DATA : FMT_3DW,
+  assign cpl_dw0 = {cpl.with_data ? FMT_3DW_DATA : FMT_3DW,
                     TYPE_CPL,
                     1'b0,                                   // T9
-                    cpl_r.tc,
+                    cpl.tc,
                     1'b0,                                   // T8
-                    cpl_r.attr[2],                          // IDO
+                    cpl.attr[2],                          // IDO
                     1'b0,                                   // LN
                     1'b0,                                   // TH
                     1'b0,                                   // TD
                     1'b0,                                   // EP
-                    cpl_r.attr[1:0],                        // RO, NS
+                    cpl.attr[1:0],                        // RO, NS
                     2'b00,                                  // AT
-                    cpl_r.with_data ? 10'd1 : 10'd0};
-  assign cpl_dw1 = {cpl_r.cpl_id, cpl_r.status, 1'b0, cpl_r.byte_count};
-  assign cpl_dw2 = {cpl_r.req_id, cpl_r.tag, 1'b0, cpl_r.lower_addr};
+                    cpl.with_data ? 10'd1 : 10'd0};
+  assign cpl_dw1 = {cpl.cpl_id, cpl.status, 1'b0, cpl.byte_count};
+  assign cpl_dw2 = {cpl.req_id, cpl.tag, 1'b0, cpl.lower_addr};
 
   // TC 0, no attributes, Tag 0, Length 1 for a MsgD and 0 for a Msg
-  assign msg_dw0 = {cpl_r.with_data ? FMT_4DW_DATA : FMT_4DW,
+  assign msg_dw0 = {cpl.with_data ? FMT_4DW_DATA : FMT_4DW,
                     TYPE_MSG_HI,
-                    routing_r,
+                    i_msg.routing,
                     14'h0000,
-                    cpl_r.with_data ? 10'd1 : 10'd0};
-  assign msg_dw1 = {cpl_r.req_id, 8'h00, code_r};
+                    cpl.with_data ? 10'd1 : 10'd0};
+  assign msg_dw1 = {cpl.req_id, 8'h00, i_msg.code};
 
   // ===========================================================================
   // Cell write
   // ===========================================================================
   assign o_wr_req  = (state_r == S_WRITE);
-  assign o_wr_pop  = (state_r == S_WRITE) && msg_r;
-  assign o_wr_cell = msg_r ? i_pre_cell[0] : cpl_r.head_cell;
+  assign o_wr_pop  = (state_r == S_WRITE) && msg_job;
+  assign o_wr_cell = msg_job ? i_pre_cell[0] : cpl.head_cell;
 
   always_comb begin
-    if (msg_r) begin
+    if (msg_job) begin
       o_wr_data = {{(CELL_DW - MSG_HDR_DW - 1) * 32{1'b0}},
-                   cpl_r.with_data ? data_r : 32'h0000_0000,
+                   cpl.with_data ? cpl.data : 32'h0000_0000,
                    32'h0000_0000,
                    32'h0000_0000,
                    wire_order(msg_dw1),
                    wire_order(msg_dw0)};
     end else begin
       o_wr_data = {{(CELL_DW - CPL_HDR_DW - 1) * 32{1'b0}},
-                   cpl_r.with_data ? data_r : 32'h0000_0000,
+                   cpl.with_data ? cpl.data : 32'h0000_0000,
                    wire_order(cpl_dw2),
                    wire_order(cpl_dw1),
                    wire_order(cpl_dw0)};
@@ -278,35 +296,35 @@ module csw_err_writer
   always_comb begin
     o_wr_link          = '0;
     o_wr_link.last     = 1'b1;
-    o_wr_link.dw_count = msg_r ? (cpl_r.with_data ? 4'(MSG_HDR_DW + 1) : 4'(MSG_HDR_DW))
-                       : (cpl_r.with_data ? 4'(CPL_HDR_DW + 1) : 4'(CPL_HDR_DW));
+    o_wr_link.dw_count = msg_job ? (cpl.with_data ? 4'(MSG_HDR_DW + 1) : 4'(MSG_HDR_DW))
+                       : (cpl.with_data ? 4'(CPL_HDR_DW + 1) : 4'(CPL_HDR_DW));
   end
 
   // ===========================================================================
   // Enqueue after the write grant
   // ===========================================================================
   assign o_enq_valid = (state_r == S_ENQ);
-  assign o_enq_port  = cpl_r.port;
-  assign o_enq_cls   = msg_r ? CLS_P : CLS_CPL;
+  assign o_enq_port  = cpl.port;
+  assign o_enq_cls   = msg_job ? CLS_P : CLS_CPL;
 
   always_comb begin
     o_enq_desc           = '0;
-    o_enq_desc.ro        = ro_r;
-    o_enq_desc.stamp_src = stamp_src_r;
-    if (msg_r) begin
+    o_enq_desc.ro        = job_hot[0] && i_cpl.attr[1];
+    o_enq_desc.stamp_src = ur_job ? SRC_W'(ur_port) : SRC_LOCAL;
+    if (msg_job) begin
       o_enq_desc.cell0    = msg_cell_r;
-      o_enq_desc.dwords   = cpl_r.with_data ? TLP_DW_W'(MSG_HDR_DW + 1) : TLP_DW_W'(MSG_HDR_DW);
-      o_enq_desc.tx_data  = cpl_r.with_data ? TLP_DCRED_W'(1) : '0;
+      o_enq_desc.dwords   = cpl.with_data ? TLP_DW_W'(MSG_HDR_DW + 1) : TLP_DW_W'(MSG_HDR_DW);
+      o_enq_desc.tx_data  = cpl.with_data ? TLP_DCRED_W'(1) : '0;
       o_enq_desc.ret_src  = SRC_LOCAL;
       o_enq_desc.ret_cls  = CLS_P;
       o_enq_desc.ret_data = TLP_DCRED_W'(1);
     end else begin
-      o_enq_desc.cell0    = cpl_r.head_cell;
-      o_enq_desc.dwords   = cpl_r.with_data ? TLP_DW_W'(CPL_HDR_DW + 1) : TLP_DW_W'(CPL_HDR_DW);
-      o_enq_desc.tx_data  = cpl_r.with_data ? TLP_DCRED_W'(1) : '0;
-      o_enq_desc.ret_src  = cpl_r.ret_src;
-      o_enq_desc.ret_cls  = cpl_r.ret_cls;
-      o_enq_desc.ret_data = cpl_r.ret_data;
+      o_enq_desc.cell0    = cpl.head_cell;
+      o_enq_desc.dwords   = cpl.with_data ? TLP_DW_W'(CPL_HDR_DW + 1) : TLP_DW_W'(CPL_HDR_DW);
+      o_enq_desc.tx_data  = cpl.with_data ? TLP_DCRED_W'(1) : '0;
+      o_enq_desc.ret_src  = cpl.ret_src;
+      o_enq_desc.ret_cls  = cpl.ret_cls;
+      o_enq_desc.ret_data = cpl.ret_data;
     end
   end
 
@@ -335,9 +353,8 @@ module csw_err_writer
     end
   end
 
-  // The job's data dword is held in data_r, so the copy in cpl_r is unused
   logic unused_ret;
-  assign unused_ret = ^i_egr_ret_data ^ (^i_pre_cell[PREALLOC-1:1]) ^ (^cpl_r.data);
+  assign unused_ret = ^i_egr_ret_data ^ (^i_pre_cell[PREALLOC-1:1]);
 
   // ===========================================================================
   // Assertions
@@ -373,6 +390,13 @@ module csw_err_writer
     i_msg_valid |-> !$isunknown({i_msg.port, i_msg.routing, i_msg.code, i_msg.with_data}));
   a_one_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(gnt));
+  a_job_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_r < JOB_W'(REQ_N));
+  a_job_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != S_IDLE) |-> (job_hot[0] && i_cpl_valid) || (msg_job && i_msg_valid)
+                            || ((i_ur_valid & job_hot[NUM_PORTS-1:0]) != '0));
+  a_ready_at_enqueue : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_cpl_ready || o_msg_ready || (o_ur_ready != '0)) |-> o_enq_valid && i_enq_ready);
   a_wr_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_req && !i_wr_gnt |=> o_wr_req && $stable(o_wr_cell) && $stable(o_wr_data)
                               && $stable(o_wr_link) && $stable(o_wr_pop));

@@ -14,7 +14,8 @@ module csw_rst
   output logic o_up_hot_reset
 );
 
-  localparam int HOLD_W = $clog2(HOLD_CYCLES + 1);
+  // The counter runs from HOLD_CYCLES-1 down to 0 behind the hold flop
+  localparam int HOLD_W = (HOLD_CYCLES > 2) ? $clog2(HOLD_CYCLES) : 1;
 
   // ===========================================================================
   // Upstream link-down detect
@@ -41,7 +42,7 @@ module csw_rst
     if (!i_rst_n) begin
       hold_r <= '0;
     end else if (link_fall) begin
-      hold_r <= HOLD_W'(HOLD_CYCLES);
+      hold_r <= HOLD_W'(HOLD_CYCLES - 1);
     end else if (hold_r != '0) begin
       hold_r <= hold_r - HOLD_W'(1);
     end
@@ -53,7 +54,7 @@ module csw_rst
     if (!i_rst_n) begin
       hold_active_r <= 1'b0;
     end else begin
-      hold_active_r <= link_fall || (hold_r > HOLD_W'(1));
+      hold_active_r <= link_fall || (hold_r != '0);
     end
   end
 

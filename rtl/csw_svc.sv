@@ -111,7 +111,8 @@ module csw_svc
   logic                                 msg_valid_r;
   msg_kind_e                            msg_kind_r;
   logic [1:0]                           msg_sel_r;
-  logic [15:0]                          msg_req_id_r;
+  logic [7:0]                           msg_bus_r;
+  logic [15:0]                          msg_req_id;
 
   logic [NUM_PORTS-1:1]                 awaited_r;
   logic                                 ack_owed_r;
@@ -490,7 +491,6 @@ module csw_svc
   // ===========================================================================
   // Message request
   // ===========================================================================
-  // The Requester ID is taken at the choice, so it holds while the message waits
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       msg_valid_r <= 1'b0;
@@ -501,32 +501,44 @@ module csw_svc
     end
   end
 
+  // The bus of the Requester ID is taken at the choice, so it holds while the
+  // message waits. The device and function are constants of the bridge.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      msg_kind_r   <= MK_PME_ACK;
-      msg_sel_r    <= '0;
-      msg_req_id_r <= '0;
+      msg_kind_r <= MK_PME_ACK;
+      msg_sel_r  <= '0;
+      msg_bus_r  <= '0;
     end else if (load) begin
-      msg_kind_r   <= MK_PME_ACK;
-      msg_sel_r    <= '0;
-      msg_req_id_r <= i_bridge_id[0];
+      msg_kind_r <= MK_PME_ACK;
+      msg_sel_r  <= '0;
+      msg_bus_r  <= i_bridge_id[0][15:8];
       if (grant[REQ_INTX]) begin
         msg_kind_r <= intx_agg[intx_wire] ? MK_ASSERT : MK_DEASSERT;
         msg_sel_r  <= intx_wire;
       end
       for (int k = 1; k < NUM_PORTS; k++) begin
         if (grant[REQ_SSPL+k-1]) begin
-          msg_kind_r   <= MK_SSPL;
-          msg_sel_r    <= 2'(k - 1);
-          msg_req_id_r <= i_bridge_id[k];
+          msg_kind_r <= MK_SSPL;
+          msg_sel_r  <= 2'(k - 1);
+          msg_bus_r  <= i_bridge_id[k][15:8];
         end
+      end
+    end
+  end
+
+  // Only a slot power message names a downstream bridge
+  always_comb begin
+    msg_req_id = {msg_bus_r, i_bridge_id[0][7:0]};
+    for (int k = 1; k < NUM_PORTS; k++) begin
+      if ((msg_kind_r == MK_SSPL) && (msg_sel_r == 2'(k - 1))) begin
+        msg_req_id = {msg_bus_r, i_bridge_id[k][7:0]};
       end
     end
   end
 
   always_comb begin
     o_msg           = '0;
-    o_msg.req_id    = msg_req_id_r;
+    o_msg.req_id    = msg_req_id;
     o_msg.routing   = MSG_RT_LOCAL;
     case (msg_kind_r)
       MK_ASSERT:   o_msg.code = MSG_ASSERT_INTA | {6'b0, msg_sel_r};

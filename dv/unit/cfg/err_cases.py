@@ -78,21 +78,21 @@ async def test_write_then_enqueue(dut):
         dut.i_cpl.value = pack(CPL_GEN, cpl)
         dut.i_cpl_valid.value = 1
         for _ in range(WAIT_CYCLES):
-            await ReadOnly()
-            taken = int(dut.o_cpl_ready.value)
             await RisingEdge(dut.i_clk)
-            if taken:
+            await ReadOnly()
+            if int(dut.o_wr_req.value):
                 break
-        assert taken, f"completion not taken in {WAIT_CYCLES} cycles"
-        dut.i_cpl_valid.value = 0
+            assert not int(dut.o_cpl_ready.value), "completion released before its write"
+        assert int(dut.o_wr_req.value), f"completion not taken in {WAIT_CYCLES} cycles"
 
-        # Write request held until a late grant, no enqueue before it
+        # Write request held until a late grant, no enqueue before it, and the
+        # completion held by its source until the enqueue
         gnt_delay = rng.randrange(4)
         for _ in range(gnt_delay):
-            await ReadOnly()
             assert int(dut.o_wr_req.value) and not int(dut.o_enq_valid.value)
+            assert not int(dut.o_cpl_ready.value)
             await RisingEdge(dut.i_clk)
-        await ReadOnly()
+            await ReadOnly()
         assert int(dut.o_wr_req.value)
         assert int(dut.o_wr_cell.value) == cpl["head_cell"]
         assert int(dut.o_wr_pop.value) == 0
@@ -111,9 +111,11 @@ async def test_write_then_enqueue(dut):
         for _ in range(enq_delay):
             await ReadOnly()
             assert int(dut.o_enq_valid.value) and not int(dut.o_wr_req.value)
+            assert not int(dut.o_cpl_ready.value)
             await RisingEdge(dut.i_clk)
         await ReadOnly()
         assert int(dut.o_enq_valid.value)
+        assert not int(dut.o_cpl_ready.value)
         assert int(dut.o_enq_port.value) == cpl["port"]
         assert int(dut.o_enq_cls.value) == CLS_CPL
         desc = unpack(DESC, int(dut.o_enq_desc.value))
@@ -122,8 +124,11 @@ async def test_write_then_enqueue(dut):
                             stamp=0, ret_src=cpl["ret_src"], ret_cls=1, ret_data=cpl["ret_data"])
         await RisingEdge(dut.i_clk)
         dut.i_enq_ready.value = 1
+        await ReadOnly()
+        assert int(dut.o_cpl_ready.value), "completion not released at its enqueue"
         await RisingEdge(dut.i_clk)
         dut.i_enq_ready.value = 0
+        dut.i_cpl_valid.value = 0
         await ReadOnly()
         assert not int(dut.o_enq_valid.value) and not int(dut.o_disc_valid.value)
 
@@ -398,14 +403,21 @@ async def test_flush_sequence(dut):
         if name != "i_rx_idle":
             env.set_bit("i_rx_idle", port, 0)
 
-    # A UR held in the writer holds the restart back as well
+    # A UR held in the writer holds the restart back as well. The egress
+    # keeps offering it until the writer has enqueued its completion.
     env.block_writes = True
     ur = random_ur(env.rng, port)
-    await env.offer_ur(port, ur)
+    handoff = cocotb.start_soon(env.offer_ur(port, ur))
+    await env.cycles(2)
     env.set_bit("i_rx_idle", port, 1)
     await env.cycles(12)
+    await ReadOnly()
+    assert int(dut.o_wr_req.value) and int(dut.o_wr_cell.value) == ur["head_cell"], \
+        "UR not held in the writer"
     assert not env.restarts, "restart while a UR of the port is being written"
+    await RisingEdge(dut.i_clk)
     env.block_writes = False
+    await handoff
     env.set_bit("i_rx_idle", port, 0)
     await env.cycles(12)
     check_completion(env, ur_completion(ur, env.err_cfg[port]["bdf"]), stamp_src=port, ro=0)
