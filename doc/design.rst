@@ -938,7 +938,7 @@ acceptance and its enqueue, when ingress 0 has already released the request.
 Flops                                     Count        Covers
 ========================================= ============ ==========================================
 Writable and status bits, upstream bridge 224          Register bits of the register map
-Same, each downstream bridge              234          Register bits (216 without hot-plug and
+Same, each downstream bridge              234          Register bits (225 without hot-plug or
                                                        INTx, which remove Interrupt Line and
                                                        Interrupt Disable)
 Captured bus number                       8            Register bit (Type 0 write capture)
@@ -1054,8 +1054,8 @@ The end conditions of port n are the following:
 * Ingress n has been seen idle at least once while the link was down.
 * No ingress holds a TLP whose routing saw port n up (``i_ing_route_up``).
 * Port n's lists are empty and egress n is idle.
-* No UR of port n is offered or held by the writer, and the writer is not
-  enqueuing to port n.
+* No UR of port n is offered (a UR stays offered until the writer has
+  enqueued its completion), and the writer is not enqueuing to port n.
 * Every TLP received from port n has left the store (``i_rx_idle``).
 
 In the cycle after the end conditions hold, ``o_fc_restart`` pulses and the
@@ -1067,6 +1067,12 @@ stamped. Port 0 is never flushed, because its link-down resets the core, and
 its ``link_enable`` is high from the first cycle after reset. Every
 ``link_enable`` is low while the core is in reset, gated directly by the
 reset, so it is low in the first cycle of a core reset as well.
+
+Each of ports 1 to 4 holds five flops: the state, ``link_up`` one cycle
+earlier for the fall, the idle mark, the registered ``link_enable`` and the
+restart pulse. Port 0 holds its enable flop alone. Beside the sequencer,
+``csw_err`` holds one flop for a configuration UR waiting to be counted and
+one for the turn of the message round robin.
 
 8.3 Pipeline Occupancy of the Ingress
 -------------------------------------
@@ -1191,15 +1197,16 @@ Unit            Budget  Measured Largest parts
                                  (660 flops), the stamp stage
 ``csw_fc``      3,000   6,330    Partner limits and consumed counts, 40 bits per
                                  class and port; receive occupancy for the flush
-``csw_cfg``     5,500   4,611    Five Type 1 headers with the PM, PCI Express and
+``csw_cfg``     5,500   4,603    Five Type 1 headers with the PM, PCI Express and
                                  vendor-specific capabilities, one offset decode
-``csw_err``     1,500   2,376    Local writer (about 1,000), 18 sticky 16-bit
+``csw_err``     1,500   2,303    Local writer (about 980, mostly the header
+                                 built from the chosen source), 18 sticky 16-bit
                                  counters (about 830), flush sequencing
-``csw_rst``     \-      39       Core reset hold
-``csw_svc``     2,500   1,213    Four slot blocks with synchronizers, INTx
-                                 wires, message choice (83 in the minimum build)
+``csw_rst``     \-      22       Core reset hold
+``csw_svc``     2,500   1,209    Four slot blocks with synchronizers, INTx
+                                 wires, message choice (75 in the minimum build)
 Top glue        \-      60       Broadcast and local return decode
-Total           45,000  73,629
+Total           45,000  73,527
 =============== ======= ======== =================================================
 
 The flat figure of ``make synth`` for the default build is 126,569
@@ -1228,6 +1235,26 @@ management state. It receives one event per ingress port (``svc_evt_t``), a
 one-cycle pulse in the cycle a local message is decided, and it hands the
 messages it generates to the local writer through the same request port as
 the error messages.
+
+The flops of the default build are listed in the following table. The
+minimum build keeps the power management rows and the message request.
+
+=================================== ============= ==================================================
+Flops                               Count         Covers
+=================================== ============= ==================================================
+Slot input synchronizers            8 per port    Two stages for each of the four slot inputs
+Previous samples                    5 per port    Edges of the four synchronized inputs and
+                                                  ``link_up``
+Slot Control                        13 per port   Register bits
+Slot Status change bits             6 per port    Register bits
+Slot power message owed, queued     2 per port    Request to choice, enqueue to departure
+Settle counter                      2             Three cycles after reset
+INTx wires, sent state              16, 4         Received wire state, state last sent upstream
+Awaited mask, acknowledgement owed  4, 1          PME_Turn_Off to the gathered PME_TO_Ack
+Captured slot power                 10            Register bits of the upstream bridge
+Message request                     16            Offer, kind, wire or port, bus of the Requester
+                                                  ID, round-robin pointer
+=================================== ============= ==================================================
 
 11.1 Slots
 ----------
@@ -1281,7 +1308,9 @@ answered by its own PME_TO_Ack. The minimum build is this part alone.
 
 One registered request serves the INTx wires, PME_TO_Ack and the four slot
 power messages, chosen round robin from the source after the one served
-last. The Requester ID is taken from ``csw_cfg`` when the request is chosen.
+last. The bus of the Requester ID is taken from ``csw_cfg`` when the request
+is chosen, and the device and function, constants of the bridge, are read
+while it waits. The request holds until the writer has enqueued the message.
 The writer writes every message as a 4-dword Msg, or a MsgD with one data
 dword in cell dword 4 for Set_Slot_Power_Limit, into one of its local cells,
 and queues it as a posted TLP of the local source, which is ordered behind
