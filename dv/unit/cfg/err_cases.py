@@ -529,6 +529,42 @@ async def test_completions_and_flush_ur_interleaved(dut):
     assert not any(w["pop"] for w in env.writes), "a completion took a new cell"
 
 
+@cocotb.test()
+async def test_flush_ur_bus_taken_at_grant(dut):
+    """A bus number written while a flush UR waits for its cell write does not
+    change the UR's Completer ID, which names the bus at the grant."""
+    env = ErrEnv(dut, 17)
+    await env.start()
+    port = 2
+    env.set_bit("i_rx_idle", port, 0)
+    await env.link_down(port)
+    old_bdf = env.err_cfg[port]["bdf"]
+    env.block_writes = True
+    ur = random_ur(env.rng, port)
+    handoff = cocotb.start_soon(env.offer_ur(port, ur))
+    for _ in range(WAIT_CYCLES):
+        await ReadOnly()
+        if int(dut.o_wr_req.value):
+            break
+        await RisingEdge(dut.i_clk)
+    assert int(dut.o_wr_req.value), "UR not taken"
+    await RisingEdge(dut.i_clk)
+    for p in range(1, PORTS):
+        env.err_cfg[p]["bdf"] = 0x3700 | ((p - 1) << 3)
+    env.drive_cfg()
+    await env.cycles(6)
+    env.block_writes = False
+    await handoff
+    await env.cycles(12)
+    check_completion(env, ur_completion(ur, old_bdf), stamp_src=port, ro=0)
+
+    # The next UR takes the new bus
+    ur = random_ur(env.rng, port)
+    await env.offer_ur(port, ur)
+    await env.cycles(12)
+    check_completion(env, ur_completion(ur, env.err_cfg[port]["bdf"]), stamp_src=port, ro=0)
+
+
 async def raise_events(env: ErrEnv, events: list[tuple[int, str]]):
     dut = env.dut
     for port, name in events:
