@@ -931,8 +931,9 @@ the core reset. The upstream bridge's Secondary Bus Reset leaves as
 ``o_up_sec_reset``, and ``csw_top`` turns it into the hot reset of ports 1 to 4.
 
 The flops of ``csw_cfg`` are listed in the following table. Each is either a
-register bit of the register map or covers the cycles between the request's
-acceptance and its enqueue, when ingress 0 has already released the request.
+register bit, the captured bus number, or state that covers the cycles between
+the request's acceptance and its enqueue, when ingress 0 has already released
+the request.
 
 ========================================= ============ ==========================================
 Flops                                     Count        Covers
@@ -941,7 +942,8 @@ Writable and status bits, upstream bridge 224          Register bits of the regi
 Same, each downstream bridge              234          Register bits (225 without hot-plug or
                                                        INTx, which remove Interrupt Line and
                                                        Interrupt Disable)
-Captured bus number                       8            Register bit (Type 0 write capture)
+Upstream bridge's own bus                 8            Captured from every Type 0 write, for
+                                                       the bridge's Completer and Requester IDs
 Sequencing state                          2            Accept, read and completion cycles
 Write, UR, target bridge and slot         10           Accept to read, read to enqueue
 Head cell, Requester ID, Tag, TC,         46           Accept to enqueue, for the completion
