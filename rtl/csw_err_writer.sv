@@ -147,7 +147,7 @@ module csw_err_writer
   logic [7:0]        gnt_bus;
   logic [7:0]        ur_bus_r;
   logic [CELL_W-1:0] msg_cell_r;
-  cpl_gen_t          cpl;
+  cpl_gen_t          job;
   ur_req_t           ur_pick;
   logic [PORT_W-1:0] ur_port;
 
@@ -180,27 +180,28 @@ module csw_err_writer
     end
   end
 
+  // Fields of the job, read from its source
   always_comb begin
-    cpl = '0;
+    job = '0;
     if (job_hot[0]) begin
-      cpl = i_cpl;
+      job = i_cpl;
     end else if (msg_job) begin
-      cpl.port      = i_msg.port;
-      cpl.req_id    = i_msg.req_id;
-      cpl.with_data = i_msg.with_data;
-      cpl.data      = i_msg.data;
+      job.port      = i_msg.port;
+      job.req_id    = i_msg.req_id;
+      job.with_data = i_msg.with_data;
+      job.data      = i_msg.data;
     end else begin
-      cpl.head_cell = ur_pick.head_cell;
-      cpl.port      = PORT_W'(ur_pick.ret_src);
-      cpl.cpl_id    = {ur_bus_r, i_err_cfg[ur_port].bdf[7:0]};
-      cpl.status    = CPL_UR;
-      cpl.req_id    = ur_pick.req_id;
-      cpl.tag       = ur_pick.tag;
-      cpl.tc        = ur_pick.tc;
-      cpl.attr      = ur_pick.attr;
-      cpl.ret_src   = ur_pick.ret_src;
-      cpl.ret_cls   = ur_pick.ret_cls;
-      cpl.ret_data  = ur_pick.ret_data;
+      job.head_cell = ur_pick.head_cell;
+      job.port      = PORT_W'(ur_pick.ret_src);
+      job.cpl_id    = {ur_bus_r, i_err_cfg[ur_port].bdf[7:0]};
+      job.status    = CPL_UR;
+      job.req_id    = ur_pick.req_id;
+      job.tag       = ur_pick.tag;
+      job.tc        = ur_pick.tc;
+      job.attr      = ur_pick.attr;
+      job.ret_src   = ur_pick.ret_src;
+      job.ret_cls   = ur_pick.ret_cls;
+      job.ret_data  = ur_pick.ret_data;
     end
   end
 
@@ -245,48 +246,48 @@ module csw_err_writer
   logic [31:0] msg_dw0;
   logic [31:0] msg_dw1;
 
-  assign cpl_dw0 = {cpl.with_data ? FMT_3DW_DATA : FMT_3DW,
+  assign cpl_dw0 = {job.with_data ? FMT_3DW_DATA : FMT_3DW,
                     TYPE_CPL,
                     1'b0,                                   // T9
-                    cpl.tc,
+                    job.tc,
                     1'b0,                                   // T8
-                    cpl.attr[2],                          // IDO
+                    job.attr[2],                            // IDO
                     1'b0,                                   // LN
                     1'b0,                                   // TH
                     1'b0,                                   // TD
                     1'b0,                                   // EP
-                    cpl.attr[1:0],                        // RO, NS
+                    job.attr[1:0],                          // RO, NS
                     2'b00,                                  // AT
-                    cpl.with_data ? 10'd1 : 10'd0};
-  assign cpl_dw1 = {cpl.cpl_id, cpl.status, 1'b0, cpl.byte_count};
-  assign cpl_dw2 = {cpl.req_id, cpl.tag, 1'b0, cpl.lower_addr};
+                    job.with_data ? 10'd1 : 10'd0};
+  assign cpl_dw1 = {job.cpl_id, job.status, 1'b0, job.byte_count};
+  assign cpl_dw2 = {job.req_id, job.tag, 1'b0, job.lower_addr};
 
   // TC 0, no attributes, Tag 0, Length 1 for a MsgD and 0 for a Msg
-  assign msg_dw0 = {cpl.with_data ? FMT_4DW_DATA : FMT_4DW,
+  assign msg_dw0 = {job.with_data ? FMT_4DW_DATA : FMT_4DW,
                     TYPE_MSG_HI,
                     i_msg.routing,
                     14'h0000,
-                    cpl.with_data ? 10'd1 : 10'd0};
-  assign msg_dw1 = {cpl.req_id, 8'h00, i_msg.code};
+                    job.with_data ? 10'd1 : 10'd0};
+  assign msg_dw1 = {job.req_id, 8'h00, i_msg.code};
 
   // ===========================================================================
   // Cell write
   // ===========================================================================
   assign o_wr_req  = (state_r == S_WRITE);
   assign o_wr_pop  = (state_r == S_WRITE) && msg_job;
-  assign o_wr_cell = msg_job ? i_pre_cell[0] : cpl.head_cell;
+  assign o_wr_cell = msg_job ? i_pre_cell[0] : job.head_cell;
 
   always_comb begin
     if (msg_job) begin
       o_wr_data = {{(CELL_DW - MSG_HDR_DW - 1) * 32{1'b0}},
-                   cpl.with_data ? cpl.data : 32'h0000_0000,
+                   job.with_data ? job.data : 32'h0000_0000,
                    32'h0000_0000,
                    32'h0000_0000,
                    wire_order(msg_dw1),
                    wire_order(msg_dw0)};
     end else begin
       o_wr_data = {{(CELL_DW - CPL_HDR_DW - 1) * 32{1'b0}},
-                   cpl.with_data ? cpl.data : 32'h0000_0000,
+                   job.with_data ? job.data : 32'h0000_0000,
                    wire_order(cpl_dw2),
                    wire_order(cpl_dw1),
                    wire_order(cpl_dw0)};
@@ -296,15 +297,15 @@ module csw_err_writer
   always_comb begin
     o_wr_link          = '0;
     o_wr_link.last     = 1'b1;
-    o_wr_link.dw_count = msg_job ? (cpl.with_data ? 4'(MSG_HDR_DW + 1) : 4'(MSG_HDR_DW))
-                       : (cpl.with_data ? 4'(CPL_HDR_DW + 1) : 4'(CPL_HDR_DW));
+    o_wr_link.dw_count = msg_job ? (job.with_data ? 4'(MSG_HDR_DW + 1) : 4'(MSG_HDR_DW))
+                       : (job.with_data ? 4'(CPL_HDR_DW + 1) : 4'(CPL_HDR_DW));
   end
 
   // ===========================================================================
   // Enqueue after the write grant
   // ===========================================================================
   assign o_enq_valid = (state_r == S_ENQ);
-  assign o_enq_port  = cpl.port;
+  assign o_enq_port  = job.port;
   assign o_enq_cls   = msg_job ? CLS_P : CLS_CPL;
 
   always_comb begin
@@ -313,18 +314,18 @@ module csw_err_writer
     o_enq_desc.stamp_src = ur_job ? SRC_W'(ur_port) : SRC_LOCAL;
     if (msg_job) begin
       o_enq_desc.cell0    = msg_cell_r;
-      o_enq_desc.dwords   = cpl.with_data ? TLP_DW_W'(MSG_HDR_DW + 1) : TLP_DW_W'(MSG_HDR_DW);
-      o_enq_desc.tx_data  = cpl.with_data ? TLP_DCRED_W'(1) : '0;
+      o_enq_desc.dwords   = job.with_data ? TLP_DW_W'(MSG_HDR_DW + 1) : TLP_DW_W'(MSG_HDR_DW);
+      o_enq_desc.tx_data  = job.with_data ? TLP_DCRED_W'(1) : '0;
       o_enq_desc.ret_src  = SRC_LOCAL;
       o_enq_desc.ret_cls  = CLS_P;
       o_enq_desc.ret_data = TLP_DCRED_W'(1);
     end else begin
-      o_enq_desc.cell0    = cpl.head_cell;
-      o_enq_desc.dwords   = cpl.with_data ? TLP_DW_W'(CPL_HDR_DW + 1) : TLP_DW_W'(CPL_HDR_DW);
-      o_enq_desc.tx_data  = cpl.with_data ? TLP_DCRED_W'(1) : '0;
-      o_enq_desc.ret_src  = cpl.ret_src;
-      o_enq_desc.ret_cls  = cpl.ret_cls;
-      o_enq_desc.ret_data = cpl.ret_data;
+      o_enq_desc.cell0    = job.head_cell;
+      o_enq_desc.dwords   = job.with_data ? TLP_DW_W'(CPL_HDR_DW + 1) : TLP_DW_W'(CPL_HDR_DW);
+      o_enq_desc.tx_data  = job.with_data ? TLP_DCRED_W'(1) : '0;
+      o_enq_desc.ret_src  = job.ret_src;
+      o_enq_desc.ret_cls  = job.ret_cls;
+      o_enq_desc.ret_data = job.ret_data;
     end
   end
 
