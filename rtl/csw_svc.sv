@@ -287,12 +287,21 @@ module csw_svc
       // than one of the local writer's cells. The local writer's only TLPs
       // to ports 1 to 4 are these messages, so any local return of the port
       // is this one leaving.
+      //
+      // A 64h write also merges with the port's message while it is offered
+      // to the writer, which holds it until the enqueue. A link-up does not,
+      // because an offered message was chosen before the link fell.
+      logic sspl_offered;
+
+      assign sspl_offered = msg_valid_r && (msg_kind_r == MK_SSPL) && (msg_sel_r == 2'(k - 1));
+
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
           sspl_owed_r <= 1'b0;
         end else if (link_dn[k]) begin
           sspl_owed_r <= 1'b0;
-        end else if (((link_rise && !ctl_r[SC_ASPL_DIS]) || i_slot_wr.cap_wr[k]) && !sspl_queued_r) begin
+        end else if ((link_rise && !ctl_r[SC_ASPL_DIS] && !sspl_queued_r)
+                     || (i_slot_wr.cap_wr[k] && !sspl_queued_r && !sspl_offered)) begin
           sspl_owed_r <= 1'b1;
         end else if (load && grant[REQ_SSPL+k-1]) begin
           sspl_owed_r <= 1'b0;

@@ -449,6 +449,29 @@ async def test_slot_power_limit(dut):
         assert all(m[2] != CODE_SSPL for m in env.sent(start))
 
 
+@cocotb.test()
+async def test_slot_power_merge_while_offered(dut):
+    """A Slot Capabilities write while the port's Set_Slot_Power_Limit is still
+    offered to the local writer merges with it, so one message leaves."""
+    env = SvcEnv(dut, 9)
+    await env.start()
+    await env.idle(4)
+    start = len(env.model.messages)
+    await env.step(write=dict(cap_wr=0b0001, be=0b1111, data=0), ready=0)
+    await env.idle(3, ready=0)
+    if HOTPLUG:
+        assert env.model.msg is not None and env.model.msg[0] == "sspl", env.model.msg
+    await env.step(write=dict(cap_wr=0b0001, be=0b1111, data=0), ready=0)
+    await env.idle(3, ready=0)
+    await env.drain()
+    await env.idle(20)
+    env.check()
+    if HOTPLUG:
+        assert env.sent(start) == [sspl_msg(1)], env.sent(start)
+    else:
+        assert not env.sent(start), env.sent(start)
+
+
 # -----------------------------------------------------------------------------
 # Random mix and reset
 # -----------------------------------------------------------------------------

@@ -212,6 +212,10 @@ class SvcModel:
 
     def clock_slots(self, link_up, slot_in, slot_wr, grant):
         byte_mask = sum(0xFF << (8 * b) for b in range(4) if bit(slot_wr["be"], b))
+
+        # A 64h write merges with the port's message while it is on offer
+        def offered(k: int) -> bool:
+            return self.msg is not None and self.msg[0] == "sspl" and self.msg[1] == k
         for k in DOWN:
             synced, prev = self.synced[k], self.prev[k]
             ctl_wr = bit(slot_wr["ctl_wr"], k - 1)
@@ -239,8 +243,8 @@ class SvcModel:
             # Slot power owed, read before the write below changes Slot Control
             if not link_up[k]:
                 self.sspl_owed[k] = 0
-            elif ((link_rise and not bit(self.ctl[k], ASPL_DIS)) or bit(slot_wr["cap_wr"], k - 1)) \
-                    and not self.sspl_queued[k]:
+            elif (link_rise and not bit(self.ctl[k], ASPL_DIS) and not self.sspl_queued[k]) \
+                    or (bit(slot_wr["cap_wr"], k - 1) and not self.sspl_queued[k] and not offered(k)):
                 self.sspl_owed[k] = 1
             elif grant == REQ_PME + k:
                 self.sspl_owed[k] = 0
