@@ -1278,7 +1278,10 @@ second flag marks the port's message as queued from the cycle the local
 writer enqueues it until the egress of port k returns a local TLP, which on
 ports 1 to 4 can only be that message. A request made while the flag is set
 is merged with the queued message, so a starved or empty slot holds at most
-one of the local writer's eight cells.
+one of the local writer's eight cells. A write to 64h is also merged while
+the port's message is offered to the writer, which holds it until the
+enqueue. A rising ``link_up`` is not, because a message on offer then was
+chosen before the link fell.
 
 11.2 INTx and bridge interrupts
 -------------------------------
