@@ -1205,10 +1205,10 @@ Unit            Budget  Measured Largest parts
                                  built from the chosen source), 18 sticky 16-bit
                                  counters (about 830), flush sequencing
 ``csw_rst``     \-      22       Core reset hold
-``csw_svc``     2,500   1,209    Four slot blocks with synchronizers, INTx
+``csw_svc``     2,500   1,228    Four slot blocks with synchronizers, INTx
                                  wires, message choice (75 in the minimum build)
 Top glue        \-      60       Broadcast and local return decode
-Total           45,000  73,527
+Total           45,000  73,546
 =============== ======= ======== =================================================
 
 The flat figure of ``make synth`` for the default build is 126,569
