@@ -1031,10 +1031,11 @@ the routing fields of each (``bridge_cfg_t``) and its error controls
 (``bridge_err_cfg_t``). It serves one request at a time. Type 0 requests go to
 the upstream bridge, which captures its bus number from every Type 0 write.
 Type 1 requests on the internal bus reach downstream bridge device+1 for
-function 0, and get UR otherwise. The completion is handed to the local
+function 0, and get UR otherwise. The completion is offered to the local
 writer, which writes it into the request's head cell and enqueues it on port
 0's completion list with ``stamp_src`` 5 and the request's credits to return
-(non-posted, data credits of the request).
+(non-posted, data credits of the request). The completion stays on offer
+until the writer has enqueued it, so the writer keeps no copy of it.
 
 A request takes three cycles, as the following table shows.
 
@@ -1043,7 +1044,7 @@ Cycle State        Work
 ===== ============ ==========================================================
 0     ``S_IDLE``   Request accepted, offset decoded to a slot, write performed
 1     ``S_READ``   Read multiplexers of the five bridges, read data registered
-2     ``S_CPL``    Completion presented until the local writer takes it
+2     ``S_CPL``    Completion presented until the local writer enqueues it
 ===== ============ ==========================================================
 
 The 10-bit dword index is decoded once, in ``csw_cfg``, into one of 32 slots
@@ -1066,6 +1067,32 @@ supported. The Link Control 2 fields are the only flops on
 ``i_sticky_rst_n``. The counters are held in ``csw_err``, which keeps them over
 the core reset. The upstream bridge's Secondary Bus Reset leaves as
 ``o_up_sec_reset``, and ``csw_top`` turns it into the hot reset of ports 1 to 4.
+
+The flops of ``csw_cfg`` are listed in the following table. Each is either a
+register bit, the captured bus number, or state that covers the cycles between
+the request's acceptance and its enqueue, when ingress 0 has already released
+the request.
+
+========================================= ============ ==========================================
+Flops                                     Count        Covers
+========================================= ============ ==========================================
+Writable and status bits, upstream bridge 224          Register bits of the register map
+Same, each downstream bridge              234          Register bits (225 without hot-plug or
+                                                       INTx, which remove Interrupt Line and
+                                                       Interrupt Disable)
+Upstream bridge's own bus                 8            Captured from every Type 0 write, for
+                                                       the bridge's Completer and Requester IDs
+Sequencing state                          2            Accept, read and completion cycles
+Write, UR, target bridge and slot         10           Accept to read, read to enqueue
+Head cell, Requester ID, Tag, TC,         46           Accept to enqueue, for the completion
+attributes and request credits                         header and descriptor
+Read data                                 32           Read cycle to enqueue, so a status bit set
+                                                       after the read does not change it
+========================================= ============ ==========================================
+
+The Completer ID has no flops. Only an accepted request writes a bus number,
+so the upstream bridge's bus and the internal bus hold while the completion
+waits, and the ID is built from them and the target bridge.
 
 The slot registers live in ``csw_svc``. ``csw_cfg`` reads 68h of a
 downstream bridge from ``i_slot_ctl`` beside the bridge multiplexers, builds
@@ -1090,10 +1117,13 @@ The writer serves one TLP at a time from three kinds of request, chosen by a
 round robin over six slots: the configuration completion, the flush UR of
 each of ports 1 to 4, and the message. The message slot is shared by the
 error reporter and the port services through a one-flop round robin, which
-holds the source on offer until it is taken. A chosen request is captured in
-one job register, its cell is written through the store's local write slot,
-and the TLP is enqueued after the write has been granted. The kinds are
-listed in the following table.
+holds the source on offer until it is taken. The writer registers only the
+slot it has chosen, which is also the round-robin pointer. Every source holds
+its request still until it is released, so the header dwords are built from
+the source's own registers while the cell is written through the store's
+local write slot, and the TLP is enqueued after the write has been granted.
+The source is released (its ready is high) in the cycle of the enqueue. The
+kinds are listed in the following table.
 
 ======================= ============= ========== ========= ========= ==========
 Request                 Cell          List       stamp_src ret_src   ret_cls
@@ -1119,13 +1149,28 @@ not the writer's and are not counted.
 
 At most 8 local cells are in use, which is the local writer's floor in the
 store. A counter rises at each message write grant and falls by the number of
-egress departures that name source 5 in a cycle. A message is not taken while
+egress departures that name source 5 in a cycle. A message is not chosen while
 the counter is at 8 or the preallocation is not valid, and other requests
-keep being served meanwhile. A flush UR of port n is not taken until the flush
+keep being served meanwhile. A flush UR of port n is not chosen until the flush
 has seen ingress n idle (section 8.2), and ``i_flush_ur`` of the reporting
 unit pulses when it is enqueued. Assertions check that each UR handed over is
-enqueued exactly once, in the order taken, and that the local cells never
-exceed 8.
+enqueued exactly once, in the order taken, that the chosen source holds its
+request until the enqueue, and that the local cells never exceed 8.
+
+The writer's flops are listed in the following table.
+
+===================== ===== =====================================================
+Flops                 Count Covers
+===================== ===== =====================================================
+Sequencing state      2     Write and enqueue cycles of the job
+Chosen slot           3     Job from grant to enqueue, then the round-robin
+                            pointer (reset to slot 5, so slot 0 goes first)
+Completer bus         8     A flush UR's Completer ID, taken at the grant because
+                            a bus number write can land while the UR waits
+Message cell          10    Write grant to enqueue, the popped preallocated cell
+Local cells in use    4     0 to 8 message cells in the store
+===================== ===== =====================================================
+
 
 8.2 Flush Sequencing and Link Enables
 -------------------------------------
@@ -1149,8 +1194,8 @@ The end conditions of port n are the following:
 * Ingress n has been seen idle at least once while the link was down.
 * No ingress holds a TLP whose routing saw port n up (``i_ing_route_up``).
 * Port n's lists are empty and egress n is idle.
-* No UR of port n is offered or held by the writer, and the writer is not
-  enqueuing to port n.
+* No UR of port n is offered (a UR stays offered until the writer has
+  enqueued its completion), and the writer is not enqueuing to port n.
 * Every TLP received from port n has left the store (``i_rx_idle``).
 
 In the cycle after the end conditions hold, ``o_fc_restart`` pulses and the
@@ -1162,6 +1207,12 @@ stamped. Port 0 is never flushed, because its link-down resets the core, and
 its ``link_enable`` is high from the first cycle after reset. Every
 ``link_enable`` is low while the core is in reset, gated directly by the
 reset, so it is low in the first cycle of a core reset as well.
+
+Each of ports 1 to 4 holds five flops: the state, ``link_up`` one cycle
+earlier for the fall, the idle mark, the registered ``link_enable`` and the
+restart pulse. Port 0 holds its enable flop alone. Beside the sequencer,
+``csw_err`` holds one flop for a configuration UR waiting to be counted and
+one for the turn of the message round robin.
 
 8.3 Pipeline Occupancy of the Ingress
 -------------------------------------
@@ -1187,7 +1238,7 @@ The set pulses (``o_err_set``) are combinational from the events and the
 bridge's enables, in the cycle of the event, and ``csw_cfg`` ORs them into its
 RW1C bits at the next edge. The message requests come from the same terms. A
 request sets the pending flag of its bridge and severity, and the flag clears
-when the writer takes the message. A request in the cycle of that hand-over
+when the writer releases the message at its enqueue. A request in the cycle of that hand-over
 keeps the flag set, so no error is lost to the clear.
 
 The offer (``o_msg_valid``, ``o_msg``) is registered and is loaded only while
@@ -1288,13 +1339,14 @@ Unit            Budget  Measured Largest parts
                                  and the descriptor read and write registers
 ``csw_fc``      3,000   6,330    Partner limits and consumed counts, 40 bits per
                                  class and port; receive occupancy for the flush
-``csw_cfg``     5,500   4,611    Five Type 1 headers with the PM, PCI Express and
+``csw_cfg``     5,500   4,603    Five Type 1 headers with the PM, PCI Express and
                                  vendor-specific capabilities, one offset decode
-``csw_err``     1,500   2,376    Local writer (about 1,000), 18 sticky 16-bit
+``csw_err``     1,500   2,303    Local writer (about 980, mostly the header
+                                 built from the chosen source), 18 sticky 16-bit
                                  counters (about 830), flush sequencing
-``csw_rst``     \-      39       Core reset hold
-``csw_svc``     2,500   1,213    Four slot blocks with synchronizers, INTx
-                                 wires, message choice (83 in the minimum build)
+``csw_rst``     \-      22       Core reset hold
+``csw_svc``     2,500   1,228    Four slot blocks with synchronizers, INTx
+                                 wires, message choice (75 in the minimum build)
 Top glue        \-      60       Broadcast and local return decode
 Total           45,000  71,987
 =============== ======= ======== =================================================
@@ -1333,6 +1385,26 @@ one-cycle pulse in the cycle a local message is decided, and it hands the
 messages it generates to the local writer through the same request port as
 the error messages.
 
+The flops of the default build are listed in the following table. The
+minimum build keeps the power management rows and the message request.
+
+=================================== ============= ==================================================
+Flops                               Count         Covers
+=================================== ============= ==================================================
+Slot input synchronizers            8 per port    Two stages for each of the four slot inputs
+Previous samples                    5 per port    Edges of the four synchronized inputs and
+                                                  ``link_up``
+Slot Control                        13 per port   Register bits
+Slot Status change bits             6 per port    Register bits
+Slot power message owed, queued     2 per port    Request to choice, enqueue to departure
+Settle counter                      2             Three cycles after reset
+INTx wires, sent state              16, 4         Received wire state, state last sent upstream
+Awaited mask, acknowledgement owed  4, 1          PME_Turn_Off to the gathered PME_TO_Ack
+Captured slot power                 10            Register bits of the upstream bridge
+Message request                     16            Offer, kind, wire or port, bus of the Requester
+                                                  ID, round-robin pointer
+=================================== ============= ==================================================
+
 11.1 Slots
 ----------
 
@@ -1350,10 +1422,13 @@ read. The slot outputs come straight from Slot Control flops.
 A Set_Slot_Power_Limit is owed to port k on a rising ``link_up`` with Auto
 Slot Power Limit Disable clear, or on a write to 64h while the link is up. A
 second flag marks the port's message as queued from the cycle the local
-writer takes it until the egress of port k returns a local TLP, which on
+writer enqueues it until the egress of port k returns a local TLP, which on
 ports 1 to 4 can only be that message. A request made while the flag is set
 is merged with the queued message, so a starved or empty slot holds at most
-one of the local writer's eight cells.
+one of the local writer's eight cells. A write to 64h is also merged while
+the port's message is offered to the writer, which holds it until the
+enqueue. A rising ``link_up`` is not, because a message on offer then was
+chosen before the link fell.
 
 11.2 INTx and bridge interrupts
 -------------------------------
@@ -1365,7 +1440,7 @@ after Interrupt Disable, outside the link clearing. The swizzle is a fixed
 rotation of each port's four bits, and the aggregate is the OR of the four
 rotated vectors. The sent state is four flops. While the aggregate differs
 from the sent state, the lowest differing wire is registered as a request,
-and the sent bit changes when the writer takes it. A request is never
+and the sent bit changes when the writer enqueues it. A request is never
 withdrawn, so a wire that changes back while its request waits is sent once
 in the stale direction and corrected by the next comparison.
 
@@ -1385,7 +1460,9 @@ answered by its own PME_TO_Ack. The minimum build is this part alone.
 
 One registered request serves the INTx wires, PME_TO_Ack and the four slot
 power messages, chosen round robin from the source after the one served
-last. The Requester ID is taken from ``csw_cfg`` when the request is chosen.
+last. The bus of the Requester ID is taken from ``csw_cfg`` when the request
+is chosen, and the device and function, constants of the bridge, are read
+while it waits. The request holds until the writer has enqueued the message.
 The writer writes every message as a 4-dword Msg, or a MsgD with one data
 dword in cell dword 4 for Set_Slot_Power_Limit, into one of its local cells,
 and queues it as a posted TLP of the local source, which is ordered behind
