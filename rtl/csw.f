@@ -18,6 +18,7 @@ csw_fc.sv
 csw_ingress_pkg.sv
 csw_ingress_decode.sv
 csw_ingress_wbuf.sv
+csw_ingress_port.sv
 csw_ingress.sv
 csw_egress.sv
 csw_cfg_pkg.sv

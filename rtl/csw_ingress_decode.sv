@@ -6,13 +6,15 @@ module csw_ingress_decode
   import csw_pkg::*;
   import csw_ingress_pkg::*;
 #(
-  parameter int PORT_ID = 0
+  parameter int PORT_ID = 0,
+  parameter int MEMBERS = 1                        // ports served, PORT_ID upwards
 ) (
   input  logic                        i_clk,
   input  logic                        i_rst_n,
 
   // Parse, first decode stage
   input  logic                        i_parse,
+  input  logic                        i_member,
   input  logic [SLOT_W-1:0]           i_slot,
   input  logic [HDR_BITS-1:0]         i_hdr,
   input  logic [9:0]                  i_power,
@@ -27,11 +29,36 @@ module csw_ingress_decode
 
   // Route, second decode stage
   output logic                        o_route_valid,
+  output logic                        o_route_member,
   output logic [SLOT_W-1:0]           o_route_slot,
   output route_t                      o_route
 );
 
   localparam int BRIDGES = NUM_PORTS;
+
+  // ===========================================================================
+  // Ingress bridge of the header
+  // ===========================================================================
+  // A shared decoder serves two downstream ports, so the fields of the
+  // ingress bridge are picked by the member that holds the parse.
+  logic [PORT_W-1:0]  own_port;
+  logic [BRIDGES-1:0] own_mask;
+  logic [2:0]         own_mps;
+  logic               own_master;
+  logic               own_d3hot;
+
+  if (MEMBERS > 1) begin : g_member
+    assign own_port = PORT_W'(PORT_ID) + PORT_W'(i_member);
+  end else begin : g_single
+    logic unused_member;
+    assign unused_member = i_member;
+    assign own_port      = PORT_W'(PORT_ID);
+  end
+
+  assign own_mask = BRIDGES'(1) << own_port;
+  assign own_mps        = i_bridge_cfg[own_port].mps;
+  assign own_master     = i_bridge_cfg[own_port].bus_master;
+  assign own_d3hot      = i_bridge_cfg[own_port].d3hot;
 
   // ===========================================================================
   // Compare helpers
@@ -146,7 +173,7 @@ module csw_ingress_decode
   logic [LEN_W:0]   page_end;
 
   always_comb begin
-    case (i_bridge_cfg[PORT_ID].mps)
+    case (own_mps)
       3'b000:  mps_dw = LEN_W'(32);
       3'b001:  mps_dw = LEN_W'(64);
       default: mps_dw = LEN_W'(128);
@@ -273,7 +300,7 @@ module csw_ingress_decode
   logic     [BRIDGES-1:0] bus_at_sec;
 
   for (genvar b = 0; b < BRIDGES; b++) begin : g_bridge
-    if (b != PORT_ID) begin : g_cmp
+    if ((MEMBERS > 1) || (b != PORT_ID)) begin : g_cmp
       logic [WIDE_W-1:0] base_op;
       logic [WIDE_W-1:0] limit_op;
       logic [2:0]        base_above;
@@ -402,8 +429,8 @@ module csw_ingress_decode
                && !(addr_kind && i_bridge_cfg[0].d3hot);
       up_ok  = 1'b0;
     end else begin
-      own_ok = (!addr_req || i_bridge_cfg[PORT_ID].bus_master)
-               && !(addr_kind && i_bridge_cfg[PORT_ID].d3hot);
+      own_ok = (!addr_req || own_master)
+               && !(addr_kind && own_d3hot);
       up_ok  = i_port_up[0] && (!addr_req || i_bridge_cfg[0].bus_master)
                && !(addr_kind && i_bridge_cfg[0].d3hot);
     end
@@ -430,8 +457,8 @@ module csw_ingress_decode
     assign err_cor    = !msg_code[0];
     assign err_msg    = (fmt == FMT_4DW) && (tlp_type == {TYPE_MSG_HI, MSG_RT_RC}) && err_code;
     assign sys_err    = err_msg && msg_code[0];
-    assign err_bc_en  = i_bridge_cfg[PORT_ID].bc_serr_en && i_bridge_cfg[0].bc_serr_en;
-    assign err_cmd_en = i_bridge_cfg[PORT_ID].serr_en && i_bridge_cfg[0].serr_en;
+    assign err_bc_en  = i_bridge_cfg[own_port].bc_serr_en && i_bridge_cfg[0].bc_serr_en;
+    assign err_cmd_en = i_bridge_cfg[own_port].serr_en && i_bridge_cfg[0].serr_en;
     assign err_ok     = err_bc_en && (err_cor || err_cmd_en);
   end else begin : g_no_err_msg
     assign err_msg = 1'b0;
@@ -521,6 +548,8 @@ module csw_ingress_decode
   // Second stage: finish the window compares and route
   // ===========================================================================
   logic                   d2_valid_r;
+  logic                   d2_member_r;
+  logic [BRIDGES-1:0]     d2_own_r;
   logic [SLOT_W-1:0]      d2_slot_r;
   route_kind_e            d2_kind_r;
   logic                   d2_mem_r;
@@ -544,6 +573,8 @@ module csw_ingress_decode
 
   always_ff @(posedge i_clk) begin
     if (i_parse) begin
+      d2_member_r    <= i_member;
+      d2_own_r       <= own_mask;
       d2_slot_r      <= i_slot;
       d2_kind_r      <= kind;
       d2_mem_r       <= (op == OP_MEM);
@@ -559,16 +590,19 @@ module csw_ingress_decode
     end
   end
 
+  // A port never routes back to itself, so its own bridge never claims
   logic [BRIDGES-1:0] hit;
 
   always_comb begin
     for (int b = 0; b < BRIDGES; b++) begin
-      hit[b] = d2_cmp_r[b].small_hit
-               || (d2_mem_r
-                   && (d2_cmp_r[b].pref_gt_base
-                       || (d2_cmp_r[b].pref_eq_base && d2_cmp_r[b].pref_lo_ge_base))
-                   && (d2_cmp_r[b].pref_lt_limit
-                       || (d2_cmp_r[b].pref_eq_limit && d2_cmp_r[b].pref_lo_le_limit)));
+      hit[b] = !d2_own_r[b]
+               && d2_cmp_r[b].small_hit
+               || !d2_own_r[b]
+                  && d2_mem_r
+                  && (d2_cmp_r[b].pref_gt_base
+                      || (d2_cmp_r[b].pref_eq_base && d2_cmp_r[b].pref_lo_ge_base))
+                  && (d2_cmp_r[b].pref_lt_limit
+                      || (d2_cmp_r[b].pref_eq_limit && d2_cmp_r[b].pref_lo_le_limit));
     end
   end
 
@@ -642,15 +676,16 @@ module csw_ingress_decode
     end
   end
 
-  assign o_route_valid = d2_valid_r;
-  assign o_route_slot  = d2_slot_r;
+  assign o_route_valid  = d2_valid_r;
+  assign o_route_member = d2_member_r;
+  assign o_route_slot   = d2_slot_r;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
   a_route_not_back : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_route_valid && (o_route.outcome == RT_FWD) |-> o_route.port != PORT_W'(PORT_ID));
+    o_route_valid && (o_route.outcome == RT_FWD) |-> !d2_own_r[o_route.port]);
   a_route_port_up : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_route_valid && (o_route.outcome == RT_FWD) |-> d2_space_ok_r[o_route.port]
                                                     || (o_route.port == '0));
@@ -661,7 +696,11 @@ module csw_ingress_decode
   a_convert_forwards : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_parse && o_convert |-> !cfg_local && !cfg_ur);
   a_own_no_hit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    d2_valid_r |-> !hit[PORT_ID]);
+    d2_valid_r |-> (hit & d2_own_r) == '0);
+  if (MEMBERS == 1) begin : g_one_member
+    a_member_fixed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_parse |-> !i_member);
+  end
 `endif
 
 endmodule

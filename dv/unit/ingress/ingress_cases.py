@@ -1,5 +1,5 @@
 # =============================================================================
-# ingress_cases.py : csw_ingress smoke tests against a fake store and queue
+# ingress_cases.py : csw_ingress unit tests against a fake store and queue
 # =============================================================================
 
 import random
@@ -31,6 +31,64 @@ UP_BUS     = 0x10
 INT_BUS    = 0x11
 
 
+# -----------------------------------------------------------------------------
+# One member of a decoder pair
+# -----------------------------------------------------------------------------
+# Signals of one port are slices of the pair's packed vectors. Writes of both
+# members land in one time step, so inputs are composed from a shadow copy
+# instead of read back from the simulator.
+MEMBER_SIGNALS = {
+    "i_rx_valid", "o_rx_ready", "i_rx_data", "i_rx_dwen", "i_rx_sop", "i_rx_eop",
+    "i_cl_hdr", "i_cl_data", "o_cr_hdr", "o_cr_data", "o_ret_valid", "o_ret_cls",
+    "o_ret_data", "i_ret_ready", "i_pre_cell", "i_pre_valid", "o_wr_req", "o_wr_cell",
+    "o_wr_data", "o_wr_link", "o_wr_pop", "i_wr_gnt", "o_disc_valid", "o_disc_cell0",
+    "o_disc_cell1", "o_disc_cells", "i_disc_ready", "o_enq_valid", "i_enq_ready",
+    "o_enq_port", "o_enq_cls", "o_enq_desc", "o_evt", "o_svc_evt", "o_busy", "o_route_up",
+}
+
+
+class MemberSignal:
+    def __init__(self, view, name: str):
+        self.view = view
+        self.name = name
+        self.handle = getattr(view.dut, name)
+        self.width = len(self.handle) // view.members
+        self.shift = view.member * self.width
+        self.mask = (1 << self.width) - 1
+
+    @property
+    def value(self) -> int:
+        return int(self.handle.value) >> self.shift & self.mask
+
+    @value.setter
+    def value(self, value: int):
+        shadow = self.view.shadow
+        word = shadow.get(self.name, 0) & ~(self.mask << self.shift)
+        word |= (int(value) & self.mask) << self.shift
+        shadow[self.name] = word
+        self.handle.value = word
+
+
+class MemberView:
+    """The design as one port sees it; shared signals pass through."""
+
+    def __init__(self, dut, member: int):
+        self.dut = dut
+        self.member = member
+        self.members = int(dut.MEMBERS.value)
+        if not hasattr(dut, "_csw_shadow"):
+            dut._csw_shadow = {}
+        self.shadow = dut._csw_shadow
+        self.signals = {}
+
+    def __getattr__(self, name: str):
+        if name in MEMBER_SIGNALS:
+            if name not in self.signals:
+                self.signals[name] = MemberSignal(self, name)
+            return self.signals[name]
+        return getattr(self.dut, name)
+
+
 def bridge_cfgs() -> list[dict]:
     """Upstream bus 0x10, internal bus 0x11, port k owns buses 0x20*k to 0x20*k+0x0f."""
     cfgs = [dict(io_en=1, mem_en=1, bus_master=1, pri_bus=UP_BUS, sec_bus=INT_BUS, sub_bus=0x9f,
@@ -50,9 +108,11 @@ def mem_addr(k: int) -> int:
 
 
 class IngressEnv:
-    def __init__(self, dut):
-        self.dut = dut
-        self.port = int(dut.PORT_ID.value)
+    def __init__(self, dut, member: int | None = None):
+        members = int(dut.MEMBERS.value)
+        self.member = members - 1 if member is None else member
+        self.dut = MemberView(dut, self.member)
+        self.port = int(dut.PORT_ID.value) + self.member
         self.beat_dw = int(dut.BEAT_DW.value)
         self.rng = random.Random(7 + self.port + 1000 * (cocotb.RANDOM_SEED - 1))
         self.cfgs = bridge_cfgs()
@@ -90,10 +150,8 @@ class IngressEnv:
         self.next_cell = (self.next_cell + 1) % 1024
         return cell
 
-    async def start(self):
+    def init_inputs(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 1666, unit="ps").start())
-        dut.i_rst_n.value = 0
         dut.i_rx_valid.value = 0
         dut.i_rx_data.value = 0
         dut.i_rx_dwen.value = 0
@@ -111,10 +169,22 @@ class IngressEnv:
         self.drive_cfg()
         self.drive_cl()
         self.drive_pre()
+
+    async def start(self, partner=None):
+        """Reset and run the fake units; a partner shares the pair's write slot."""
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 1666, unit="ps").start())
+        dut.i_rst_n.value = 0
+        self.init_inputs()
+        if partner is not None:
+            partner.init_inputs()
         for _ in range(4):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
-        cocotb.start_soon(self.run())
+        if partner is None:
+            cocotb.start_soon(self.run())
+        else:
+            cocotb.start_soon(run_pair(sorted([self, partner], key=lambda env: env.member)))
 
     def drive_cfg(self):
         word = 0
@@ -166,84 +236,91 @@ class IngressEnv:
             await RisingEdge(dut.i_clk)
             self.drive_pre()
             await FallingEdge(dut.i_clk)
-            if self.beats and self.link:
-                beat = self.beats[0]
-                dut.i_rx_valid.value = 1
-                dut.i_rx_data.value = beat["data"]
-                dut.i_rx_dwen.value = beat["dwen"]
-                dut.i_rx_sop.value = beat["sop"]
-                dut.i_rx_eop.value = beat["eop"]
-                if int(dut.o_rx_ready.value):
-                    self.beats.pop(0)
-                else:
-                    self.stalls += 1
+            self.step(True)
+
+    def step(self, slot: bool) -> bool:
+        """One cycle of the fake units; slot says the store's write slot is free.
+        Returns whether a write was granted."""
+        dut = self.dut
+        if self.beats and self.link:
+            beat = self.beats[0]
+            dut.i_rx_valid.value = 1
+            dut.i_rx_data.value = beat["data"]
+            dut.i_rx_dwen.value = beat["dwen"]
+            dut.i_rx_sop.value = beat["sop"]
+            dut.i_rx_eop.value = beat["eop"]
+            if int(dut.o_rx_ready.value):
+                self.beats.pop(0)
             else:
-                dut.i_rx_valid.value = 0
+                self.stalls += 1
+        else:
+            dut.i_rx_valid.value = 0
 
-            grant = False
-            if int(dut.o_wr_req.value):
-                if self.waited < self.gnt_wait:
-                    self.waited += 1
-                else:
-                    grant = self.rng.random() < self.gnt_rate
-            if grant:
-                self.waited = self.rng.randrange(self.gnt_wait + 1) if self.gnt_wait else 0
-                dut.i_wr_gnt.value = 1
-                cell = int(dut.o_wr_cell.value)
-                link = unpack(LINK, int(dut.o_wr_link.value))
-                if int(dut.o_wr_pop.value):
-                    named = [(self.pre[k], self.pre[2 * k]) for k in range(1, PORTS)]
-                    if cell != self.pre[0] or (link["next0"], link["next1"]) not in named \
-                            or (link["next0"], link["next1"]) != named[0] and self.port != 0:
-                        self.errors.append("append write does not use the preallocated cells")
-                    self.pre = self.pre[1:] + [self.alloc()]
-                    if self.rng.random() >= self.up_rate:
-                        self.up_short = self.rng.randint(1, 5)
-                    self.writes.append(cell)
-                self.cells[cell] = (int(dut.o_wr_data.value), link)
+        grant = False
+        if int(dut.o_wr_req.value) and slot:
+            if self.waited < self.gnt_wait:
+                self.waited += 1
             else:
-                dut.i_wr_gnt.value = 0
+                grant = self.rng.random() < self.gnt_rate
+        if grant:
+            self.waited = self.rng.randrange(self.gnt_wait + 1) if self.gnt_wait else 0
+            dut.i_wr_gnt.value = 1
+            cell = int(dut.o_wr_cell.value)
+            link = unpack(LINK, int(dut.o_wr_link.value))
+            if int(dut.o_wr_pop.value):
+                named = [(self.pre[k], self.pre[2 * k]) for k in range(1, PORTS)]
+                if cell != self.pre[0] or (link["next0"], link["next1"]) not in named \
+                        or (link["next0"], link["next1"]) != named[0] and self.port != 0:
+                    self.errors.append("append write does not use the preallocated cells")
+                self.pre = self.pre[1:] + [self.alloc()]
+                if self.rng.random() >= self.up_rate:
+                    self.up_short = self.rng.randint(1, 5)
+                self.writes.append(cell)
+            self.cells[cell] = (int(dut.o_wr_data.value), link)
+        else:
+            dut.i_wr_gnt.value = 0
 
-            enq_ready = int(self.rng.random() < self.ready_rate and not self.enq_hold)
-            dut.i_enq_ready.value = enq_ready
-            if int(dut.o_enq_valid.value) and enq_ready:
-                self.enq.append(dict(port=int(dut.o_enq_port.value), cls=int(dut.o_enq_cls.value),
-                                     desc=unpack(DESC, int(dut.o_enq_desc.value))))
-                if self.enq[-1]["desc"]["ret_src"] == SRC_REPL:
-                    self.repl_out.append((self.enq[-1]["port"], self.enq[-1]["desc"]["ret_data"]))
-                    self.repl_peak = max(self.repl_peak, sum(c for _, c in self.repl_out))
+        enq_ready = int(self.rng.random() < self.ready_rate and not self.enq_hold)
+        dut.i_enq_ready.value = enq_ready
+        if int(dut.o_enq_valid.value) and enq_ready:
+            self.enq.append(dict(port=int(dut.o_enq_port.value), cls=int(dut.o_enq_cls.value),
+                                 desc=unpack(DESC, int(dut.o_enq_desc.value))))
+            if self.enq[-1]["desc"]["ret_src"] == SRC_REPL:
+                self.repl_out.append((self.enq[-1]["port"], self.enq[-1]["desc"]["ret_data"]))
+                self.repl_peak = max(self.repl_peak, sum(c for _, c in self.repl_out))
 
-            # Copies leave their egress ports and return their reserve cells
-            valid = cells = 0
-            if self.port == 0 and not self.repl_hold:
-                for port, count in list(self.repl_out):
-                    if not valid >> port & 1 and self.rng.random() < 0.3:
-                        valid |= 1 << port
-                        cells |= count << (6 * port)
-                        self.repl_out.remove((port, count))
-            dut.i_repl_ret_valid.value = valid
-            dut.i_repl_ret_cells.value = cells
-            disc_ready = int(self.rng.random() < self.ready_rate)
-            dut.i_disc_ready.value = disc_ready
-            if int(dut.o_disc_valid.value) and disc_ready:
-                self.disc.append((int(dut.o_disc_cell0.value), int(dut.o_disc_cell1.value),
-                                  int(dut.o_disc_cells.value)))
-            cfg_ready = int(self.rng.random() < self.ready_rate)
-            dut.i_cfg_ready.value = cfg_ready
-            if int(dut.o_cfg_valid.value) and cfg_ready:
-                self.cfg.append(unpack(CFG_REQ, int(dut.o_cfg_req.value)))
-            ret_rate = self.ready_rate if self.ret_rate is None else self.ret_rate
-            ret_ready = int(self.rng.random() < ret_rate)
-            dut.i_ret_ready.value = ret_ready
-            if int(dut.o_ret_valid.value) and ret_ready:
-                self.ret.append((int(dut.o_ret_cls.value), int(dut.o_ret_data.value)))
-            evt = int(dut.o_evt.value)
-            for i, name in enumerate(EVT_BITS):
-                if evt >> i & 1:
-                    self.evt.append(name)
-            svc = unpack(SVC_EVT, int(dut.o_svc_evt.value))
-            if svc["kind"]:
-                self.svc.append(svc)
+        # Copies leave their egress ports and return their reserve cells
+        valid = cells = 0
+        if self.port == 0 and not self.repl_hold:
+            for port, count in list(self.repl_out):
+                if not valid >> port & 1 and self.rng.random() < 0.3:
+                    valid |= 1 << port
+                    cells |= count << (6 * port)
+                    self.repl_out.remove((port, count))
+        dut.i_repl_ret_valid.value = valid
+        dut.i_repl_ret_cells.value = cells
+        disc_ready = int(self.rng.random() < self.ready_rate)
+        dut.i_disc_ready.value = disc_ready
+        if int(dut.o_disc_valid.value) and disc_ready:
+            self.disc.append((int(dut.o_disc_cell0.value), int(dut.o_disc_cell1.value),
+                              int(dut.o_disc_cells.value)))
+        cfg_ready = int(self.rng.random() < self.ready_rate)
+        dut.i_cfg_ready.value = cfg_ready
+        if int(dut.o_cfg_valid.value) and cfg_ready:
+            self.cfg.append(unpack(CFG_REQ, int(dut.o_cfg_req.value)))
+        ret_rate = self.ready_rate if self.ret_rate is None else self.ret_rate
+        ret_ready = int(self.rng.random() < ret_rate)
+        dut.i_ret_ready.value = ret_ready
+        if int(dut.o_ret_valid.value) and ret_ready:
+            self.ret.append((int(dut.o_ret_cls.value), int(dut.o_ret_data.value)))
+        evt = int(dut.o_evt.value)
+        for i, name in enumerate(EVT_BITS):
+            if evt >> i & 1:
+                self.evt.append(name)
+        svc = unpack(SVC_EVT, int(dut.o_svc_evt.value))
+        if svc["kind"]:
+            self.svc.append(svc)
+        return grant
 
     async def cut_link(self, after_beats: int, down_cycles: int = 20):
         """Drop link-up once after_beats beats of the queued TLP have been taken."""
@@ -292,6 +369,22 @@ class IngressEnv:
 
     def check(self):
         assert not self.errors, self.errors
+
+
+async def run_pair(envs: list):
+    """Both members of a pair write through one store slot, taking turns."""
+    dut = envs[0].dut
+    turn = 0
+    while True:
+        await RisingEdge(dut.i_clk)
+        for env in envs:
+            env.drive_pre()
+        await FallingEdge(dut.i_clk)
+        asks = [int(env.dut.o_wr_req.value) for env in envs]
+        pick = turn if asks[turn] or not asks[1 - turn] else 1 - turn
+        for m, env in enumerate(envs):
+            if env.step(m == pick) and m == pick:
+                turn = 1 - m
 
 
 def mwr(addr: int, length_dw: int, tag: int = 1, td: bool = False, ep: bool = False) -> Tlp:
@@ -343,6 +436,7 @@ def wire(tlp: Tlp) -> bytes:
 @cocotb.test()
 async def test_forward_writes(dut):
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     target = 3 if env.port != 3 else 1
     sent = []
@@ -372,6 +466,7 @@ async def test_forward_writes(dut):
 @cocotb.test()
 async def test_back_to_back_single_beats(dut):
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     target = 4 if env.port != 4 else 1
     for i in range(40):
@@ -386,6 +481,7 @@ async def test_back_to_back_single_beats(dut):
 @cocotb.test()
 async def test_backpressure_mix(dut):
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     env.gnt_rate = 0.5
     env.ready_rate = 0.6
@@ -405,6 +501,7 @@ async def test_backpressure_mix(dut):
 @cocotb.test()
 async def test_unsupported_read_gets_ur(dut):
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     req = mrd(0x8800_0000, 4, tag=0x33)
     env.send(wire(req))
@@ -430,6 +527,7 @@ async def test_unsupported_read_gets_ur(dut):
 @cocotb.test()
 async def test_malformed_and_overflow(dut):
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     target = 2 if env.port != 2 else 3
     env.send(wire(mwr(mem_addr(target), 16)), cut=3)
@@ -450,6 +548,7 @@ async def test_malformed_and_overflow(dut):
 @cocotb.test()
 async def test_configuration_port0(dut):
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     env.send(wire(cfg(TlpType.CFG_WRITE_0, UP_BUS, 0, 6, b"\x12\x34\x56\x78")))
     env.send(wire(cfg(TlpType.CFG_READ_1, INT_BUS, 1, 0)))
@@ -479,6 +578,7 @@ async def test_configuration_port0(dut):
 @cocotb.test()
 async def test_completion_routing(dut):
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     for bus in (0x05, 0x25, 0x45, INT_BUS):
         req = mrd(0x1000, 1)
@@ -499,6 +599,7 @@ async def test_completion_routing(dut):
 async def test_grant_waits(dut):
     """Store grants after up to five cycles, with credit returns held back."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     env.gnt_wait = 5
     env.ready_rate = 0.7
@@ -558,6 +659,7 @@ async def cut_case(env, target, beats, length, tag):
 async def test_link_down_cut(dut):
     """A TLP cut by link-down hands the discard engine exactly the cells written."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     env.ret_rate = 0.5
     target = 1 if env.port != 1 else 2
@@ -580,6 +682,7 @@ async def test_link_down_cut(dut):
 async def test_short_payload(dut):
     """A payload shorter than Length is malformed and every written cell is discarded."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     env.gnt_wait = 2
     env.ret_rate = 0.4
@@ -609,6 +712,7 @@ async def test_short_payload(dut):
 async def test_link_down_while_stalled(dut):
     """A header held back by full slots across a link-down is abandoned."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     target = 2 if env.port != 2 else 3
     env.enq_hold = True
@@ -656,6 +760,7 @@ async def count_receipts(env, tally: list):
 async def test_link_down_after_whole_tlp(dut):
     """A one-beat TLP taken just before link-down is enqueued and counted once."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     target = 1 if env.port != 1 else 3
     tally = [0]
@@ -741,6 +846,7 @@ async def outcome_of(env, data: bytes) -> tuple:
 async def test_err_message_gate(dut):
     """ERR_ messages from below go upstream only under both bridges' SERR# Enables."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     requester = 0x2100
     failures = []
@@ -810,6 +916,7 @@ async def test_err_message_gate(dut):
 async def test_poisoned_events(dut):
     """Poisoned requests and poisoned completions raise their own events."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     target = 3 if env.port != 3 else 1
     if env.port == 0:
@@ -836,6 +943,7 @@ async def test_poisoned_events(dut):
 async def test_d3hot_forwarding(dut):
     """Requests routed by address and Type 1 requests through a bridge in D3hot are unsupported."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     failures = []
 
@@ -948,6 +1056,7 @@ async def message_outcome(env, data: bytes, cut: int = 0) -> tuple:
 async def test_local_messages(dut):
     """INTx, power management and slot power messages by port and routing."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     failures = []
     requester = 0x2100 if env.port else 0x0000
@@ -1084,6 +1193,7 @@ def check_copies(env, enq, data, mask, failures, what):
 async def test_broadcast_copies(dut):
     """Broadcasts to every link mask, header only and with data up to 512 bytes."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     if env.port != 0:
         return
@@ -1124,6 +1234,7 @@ async def test_broadcast_copies(dut):
 async def test_broadcast_then_requests(dut):
     """Copies are enqueued before the TLPs that follow the broadcast at once."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     if env.port != 0:
         return
@@ -1150,6 +1261,7 @@ async def test_broadcast_then_requests(dut):
 async def test_broadcast_reserve(dut):
     """A broadcast whose copies do not fit the reserve waits, and later TLPs behind it."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     if env.port != 0:
         return
@@ -1180,6 +1292,7 @@ async def test_broadcast_reserve(dut):
 async def test_broadcast_malformed(dut):
     """A malformed broadcast discards every copy's chain and returns credits and reserve."""
     env = IngressEnv(dut)
+    dut = env.dut
     await env.start()
     if env.port != 0:
         return
@@ -1225,3 +1338,112 @@ async def test_broadcast_malformed(dut):
     await settle(env)
     assert not failures, "\n".join(failures)
     env.check()
+
+
+# -----------------------------------------------------------------------------
+# Shared decoder of a downstream pair
+# -----------------------------------------------------------------------------
+PAIR_RATE = 0.9          # TLPs per cycle, both members at full stream rate
+
+
+async def pair_envs(dut):
+    """Both members of a pair, or None on a single-port build."""
+    if int(dut.MEMBERS.value) < 2:
+        dut._log.info("single-port build, the pair cases do not apply")
+        return None
+    first = IngressEnv(dut, 0)
+    second = IngressEnv(dut, 1)
+    await second.start(partner=first)
+    return first, second
+
+
+def check_single_beats(env, target: int, sent: list):
+    env.check()
+    assert len(env.enq) == len(sent), f"port {env.port}: {len(env.enq)} of {len(sent)} enqueued"
+    for item, data in zip(env.enq, sent):
+        assert item["port"] == target and item["cls"] == P
+        assert item["desc"]["stamp_src"] == env.port
+        assert env.chain(item["desc"]["cell0"], item["desc"]["dwords"]) == data, "stored bytes differ"
+
+
+@cocotb.test()
+async def test_pair_alone_at_stream_rate(dut):
+    """Each member alone takes one-beat TLPs every cycle through the shared decoder."""
+    envs = await pair_envs(dut)
+    if envs is None:
+        return
+    for env in envs:
+        target = 3 if env.port != 3 else 4
+        sent = [wire(mwr(mem_addr(target) + 4 * i, 1, tag=i)) for i in range(60)]
+        for data in sent:
+            env.send(data)
+        await env.idle()
+        assert env.stalls == 0, f"port {env.port} alone stalled {env.stalls} beats"
+        check_single_beats(env, target, sent)
+
+
+@cocotb.test()
+async def test_pair_back_to_back(dut):
+    """Both members offer one-beat requests every cycle, the write slot is granted
+    every cycle, and the pair together takes at least PAIR_RATE TLPs per cycle."""
+    envs = await pair_envs(dut)
+    if envs is None:
+        return
+    count = 200
+    sent = []
+    for env in envs:
+        target = 4 if env.port != 4 else 3
+        sent.append([wire(mwr(mem_addr(target) + 4 * i, 1, tag=i & 0xff)) for i in range(count)])
+        for data in sent[-1]:
+            env.send(data)
+    cycles = 0
+    while any(env.beats for env in envs):
+        await RisingEdge(dut.i_clk)
+        cycles = envs[0].watchdog(cycles, "both members' beats taken")
+    rate = 2 * count / cycles
+    dut._log.info(f"pair rate: {2 * count} one-beat TLPs in {cycles} cycles, "
+                  f"{rate:.3f} per cycle (stalls {envs[0].stalls} and {envs[1].stalls})")
+    for env in envs:
+        await env.idle()
+    for env, data in zip(envs, sent):
+        check_single_beats(env, 4 if env.port != 4 else 3, data)
+    assert rate >= PAIR_RATE, f"pair rate {rate:.3f} below {PAIR_RATE}"
+    # Neither member starves: each gets close to half of the headers
+    assert abs(envs[0].stalls - envs[1].stalls) <= count // 10, "the decoder favours one member"
+
+
+@cocotb.test()
+async def test_pair_mixed_traffic(dut):
+    """Random lengths, classes and targets on both members with grant waits and
+    backpressure; every TLP is decided once with its own port's routing."""
+    envs = await pair_envs(dut)
+    if envs is None:
+        return
+    sent = [[], []]
+    for env in envs:
+        env.gnt_rate = 0.7
+        env.ready_rate = 0.7
+        for i in range(40):
+            kind = env.rng.randrange(4)
+            if kind == 0:
+                # Its own bridge's window lies inside the upstream bridge's,
+                # so the read is answered with UR on the port's own list
+                data = wire(mrd(mem_addr(env.port), 1, tag=i))
+                expect = ("fwd", env.port, CPL)
+            elif kind == 1:
+                other = env.port ^ 3 if env.port in (1, 2) else env.port ^ 7
+                data = wire(mrd(mem_addr(other), 2, tag=i))
+                expect = ("fwd", other, NP)
+            else:
+                target = env.rng.choice([k for k in range(1, PORTS) if k != env.port])
+                data = wire(mwr(mem_addr(target) + 8, env.rng.choice([1, 3, 9, 40]), tag=i))
+                expect = ("fwd", target, P)
+            sent[env.member].append(expect)
+            env.send(data)
+    for env in envs:
+        await env.idle(300)
+    for env in envs:
+        env.check()
+        got = [("fwd", item["port"], item["cls"]) for item in env.enq]
+        assert got == sent[env.member], f"port {env.port}: {got} against {sent[env.member]}"
+        assert all(item["desc"]["stamp_src"] == env.port for item in env.enq)
