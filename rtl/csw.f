@@ -18,6 +18,8 @@ csw_fc.sv
 csw_ingress_pkg.sv
 csw_ingress_decode.sv
 csw_ingress_wbuf.sv
+csw_ingress_bcast.sv
+csw_ingress_decide.sv
 csw_ingress_port.sv
 csw_ingress.sv
 csw_egress.sv

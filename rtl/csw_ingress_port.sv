@@ -191,39 +191,19 @@ module csw_ingress_port
   logic                     app_first;
   logic                     rw_gnt;
 
-  // Output stage
+  // Decision and broadcast copies
+  logic                     complete;
   logic                     take;
-  logic                     d4_valid_r;
-  logic                     d4_enq_r;
-  logic                     d4_cfg_r;
-  logic                     d4_rw_r;
-  logic                     d4_disc_r;
-  logic                     d4_ret_r;
-  logic                     d4_barrier_r;
-  logic                     d4_done;
-  logic [PORT_W-1:0]        d4_port_r;
-  logic [1:0]               d4_cls_r;
-  logic [CELL_W-1:0]        d4_cell0_r;
-  logic [CELL_W-1:0]        d4_cell1_r;
-  logic [TLP_DW_W-1:0]      d4_dwords_r;
-  logic                     d4_tx_data_r;
-  logic                     d4_ro_r;
-  logic [1:0]               d4_ret_cls_r;
-  logic [LEN_DCRED_W-1:0]   d4_ret_data_r;
-  logic [15:0]              d4_req_id_r;
-  logic [7:0]               d4_tag_r;
-  logic                     d4_tag9_r;
-  logic                     d4_tag8_r;
-  logic [2:0]               d4_tc_r;
-  logic [2:0]               d4_attr_r;
-  logic [BUS_W-1:0]         d4_cpl_bus_r;
-  logic [CELL_W-1:0]        d4_disc_cell0_r;
-  logic [CELL_W-1:0]        d4_disc_cell1_r;
-  logic [CELL_CNT_W-1:0]    d4_disc_cells_r;
-  ing_evt_t                 evt_r;
-  svc_evt_t                 svc_evt_r;
-
-  // Broadcast copies, port 0
+  logic                     is_copy;
+  logic                     is_drop;
+  logic                     advance;
+  logic                     rw_req;
+  logic [CELL_W-1:0]        rw_cell;
+  logic [RW_BITS-1:0]       ur_hdr;
+  logic                     out_valid;
+  logic                     more;
+  logic                     barrier_done;
+  logic [NUM_PORTS-1:0]     out_up;
   logic                     bc_wait;
   logic                     bc_wait_nxt;
   logic                     bc_none;
@@ -233,13 +213,11 @@ module csw_ingress_port
   logic [CELL_W-1:0]        bc_cell0;
   logic [CELL_W-1:0]        bc_cell1;
   logic [NUM_PORTS-1:1]     bc_mask;
-  logic [NUM_PORTS-1:1]     d4_rest_r;
-  logic                     d4_repl_r;
-  logic [TLP_DCRED_W-1:0]   d4_repl_data;
-  logic                     more;
-  logic                     advance;
-  logic [PORT_W-1:0]        first_port;
-  logic [PORT_W-1:0]        next_port;
+  logic [NUM_PORTS-1:1]     bc_rest;
+  logic                     bc_repl;
+  logic [TLP_DCRED_W-1:0]   bc_repl_cells;
+  logic [PORT_W-1:0]        bc_first_port;
+  logic [PORT_W-1:0]        bc_next_port;
 
   assign port_up = i_port_up[PORT_ID];
 
@@ -483,8 +461,6 @@ module csw_ingress_port
   // ===========================================================================
   // Cell buffer and write port
   // ===========================================================================
-  logic [RW_BITS-1:0] ur_hdr;
-
   csw_ingress_wbuf #(
     .BEAT_DW (BEAT_DW),
     .COPY_EN (PORT_ID == 0)
@@ -509,8 +485,8 @@ module csw_ingress_port
     .i_resolve_copy     (bc_cur),
     .i_copies           (bc_copies),
     .o_copy_first       (bc_first),
-    .i_rw_req           (d4_valid_r && d4_rw_r),
-    .i_rw_cell          (d4_cell0_r),
+    .i_rw_req           (rw_req),
+    .i_rw_cell          (rw_cell),
     .i_rw_data          (ur_hdr),
     .i_rw_link          ('{next0: '0, next1: '0, last: 1'b1, dw_count: 4'(UR_DWORDS)}),
     .o_rw_gnt           (rw_gnt),
@@ -592,7 +568,7 @@ module csw_ingress_port
 
   assign slot_count_nxt = slot_count_r + SLOT_W'(parse) - SLOT_W'(take);
   assign barrier_nxt    = (parse && (cfg_info.request || info.bcast))
-                          || (barrier_r && !(d4_valid_r && d4_done && d4_barrier_r));
+                          || (barrier_r && !barrier_done);
 
   // Slot contents need no reset, they are read only once the slot is complete
   always_ff @(posedge i_clk) begin
@@ -612,242 +588,71 @@ module csw_ingress_port
   end
 
   // ===========================================================================
-  // Configuration request fields, port 0 only
+  // Decision and output stage
   // ===========================================================================
-  // Every configuration request holds the barrier until its decision has
-  // been taken, so one register serves it.
-  cfg_info_t cfg_r;
+  assign complete = (slot_count_r != '0) && sl_ended_r[free_ptr_r]
+                    && (sl_pending_r[free_ptr_r] == '0) && sl_routed_r[free_ptr_r];
 
-  if (PORT_ID == 0) begin : g_cfg_hold
-    always_ff @(posedge i_clk) begin
-      if (parse && cfg_info.request) begin
-        cfg_r <= cfg_info;
-      end
-    end
-  end else begin : g_no_cfg_hold
-    assign cfg_r = '0;
-  end
-
-  // ===========================================================================
-  // Decision
-  // ===========================================================================
-  tlp_info_t             head;
-  route_t                head_route;
-  logic                  complete;
-  logic [CELL_CNT_W-1:0] head_cells;
-  logic                  is_fwd;
-  logic                  is_local;
-  logic                  is_ur_cpl;
-  logic                  is_drop;
-  logic                  is_copy;
-  ing_evt_t              evt_nxt;
-  svc_evt_t              svc_nxt;
-
-  assign head       = sl_info_r[free_ptr_r];
-  assign head_cells = sl_cells_r[free_ptr_r];
-  assign head_route = sl_route_r[free_ptr_r];
-  assign complete   = (slot_count_r != '0) && sl_ended_r[free_ptr_r]
-                      && (sl_pending_r[free_ptr_r] == '0) && sl_routed_r[free_ptr_r];
-  assign take       = complete && (!d4_valid_r || d4_done);
-
-  always_comb begin
-    is_fwd    = 1'b0;
-    is_local  = 1'b0;
-    is_ur_cpl = 1'b0;
-    is_drop   = 1'b0;
-    is_copy   = 1'b0;
-    evt_nxt   = '0;
-    svc_nxt   = '0;
-    if (sl_abandon_r[free_ptr_r]) begin
-      is_drop = 1'b1;
-    end else if (sl_overflow_r[free_ptr_r]) begin
-      is_drop          = 1'b1;
-      evt_nxt.overflow = 1'b1;
-    end else if (head.bad || sl_len_err_r[free_ptr_r]) begin
-      is_drop           = 1'b1;
-      evt_nxt.malformed = 1'b1;
-    end else begin
-      case (head_route.outcome)
-        RT_FWD: begin
-          is_fwd               = 1'b1;
-          evt_nxt.sys_err_rx   = head.sys_err;
-          evt_nxt.poisoned     = head.ep && !head.sys_err && (head.cls != CLS_CPL);
-          evt_nxt.poisoned_cpl = head.ep && !head.sys_err && (head.cls == CLS_CPL);
-        end
-        RT_LOCAL: begin
-          is_local = 1'b1;
-        end
-        RT_UNSUP: begin
-          if (head.cls == CLS_NP) begin
-            is_ur_cpl     = 1'b1;
-            evt_nxt.ur_np = 1'b1;
-          end else begin
-            is_drop          = 1'b1;
-            evt_nxt.ur_posted = (head.cls == CLS_P);
-            evt_nxt.cpl_drop  = (head.cls == CLS_CPL);
-          end
-        end
-        default: begin
-          if (head.bcast && (bc_mask != '0)) begin
-            is_fwd           = 1'b1;
-            is_copy          = 1'b1;
-            evt_nxt.poisoned = head.ep;
-          end else begin
-            is_drop            = 1'b1;
-            evt_nxt.sys_err_rx = head.sys_err;
-          end
-          svc_nxt.kind   = svc_kind_e'((PORT_ID == 0) ? head.tag[2:0] : {1'b0, head.tag[1:0]});
-          svc_nxt.intx   = (PORT_ID == 0) ? 2'd0 : head.tag[4:3];
-          svc_nxt.power  = (PORT_ID == 0) ? head.req_id[9:0] : 10'd0;
-          svc_nxt.copies = head.bcast ? bc_mask : '0;
-        end
-      endcase
-    end
-  end
-
-  // ===========================================================================
-  // Output stage
-  // ===========================================================================
-  logic enq_fire;
-  logic cfg_fire;
-  logic disc_fire;
-  logic ret_fire;
-
-  assign o_enq_valid  = d4_valid_r && d4_enq_r && !d4_rw_r;
-  assign o_enq_port   = d4_port_r;
-  assign o_enq_cls    = d4_cls_r;
-  assign o_disc_valid = d4_valid_r && d4_disc_r;
-  assign o_disc_cell0 = d4_disc_cell0_r;
-  assign o_disc_cell1 = d4_disc_cell1_r;
-  assign o_disc_cells = d4_disc_cells_r;
-  assign o_ret_valid  = d4_valid_r && d4_ret_r && !d4_disc_r;
-  assign o_ret_cls    = d4_ret_cls_r;
-  assign o_ret_data   = d4_ret_data_r;
-  assign o_evt        = evt_r;
-  assign o_svc_evt    = svc_evt_r;
-
-  always_comb begin
-    o_enq_desc           = '0;
-    o_enq_desc.cell0     = d4_cell0_r;
-    o_enq_desc.cell1     = d4_cell1_r;
-    o_enq_desc.dwords    = d4_dwords_r;
-    o_enq_desc.tx_data   = d4_tx_data_r ? TLP_DCRED_W'(d4_ret_data_r) : '0;
-    o_enq_desc.ro        = d4_ro_r;
-    o_enq_desc.stamp_src = SRC_W'(PORT_ID);
-    o_enq_desc.ret_src   = d4_repl_r ? SRC_REPL : SRC_W'(PORT_ID);
-    o_enq_desc.ret_cls   = d4_ret_cls_r;
-    o_enq_desc.ret_data  = d4_repl_r ? d4_repl_data : TLP_DCRED_W'(d4_ret_data_r);
-  end
-
-  // UR completion header in stream byte order
-  always_comb begin
-    ur_hdr[31:0]  = {8'h00,
-                     {2'b00, d4_attr_r[1:0], 4'b0000},
-                     {d4_tag9_r, d4_tc_r, d4_tag8_r, d4_attr_r[2], 2'b00},
-                     {FMT_3DW, TYPE_CPL}};
-    if (PORT_ID == 0) begin
-      ur_hdr[63:32] = {8'h00, {CPL_UR, 5'b00000}, 8'h00, d4_cpl_bus_r};
-    end else begin
-      ur_hdr[63:32] = {8'h00, {CPL_UR, 5'b00000}, {5'(PORT_ID - 1), 3'd0}, d4_cpl_bus_r};
-    end
-    ur_hdr[95:64] = {8'h00, d4_tag_r, d4_req_id_r[7:0], d4_req_id_r[15:8]};
-  end
-
-  assign enq_fire  = o_enq_valid && i_enq_ready;
-  assign cfg_fire  = o_cfg_valid && i_cfg_ready;
-  assign disc_fire = o_disc_valid && i_disc_ready;
-  assign ret_fire  = o_ret_valid && i_ret_ready;
-  assign d4_done   = (!d4_enq_r || enq_fire) && (!d4_cfg_r || cfg_fire) && !d4_disc_r
-                     && (!d4_ret_r || ret_fire) && !more;
-
-  // Each further copy of a broadcast is loaded as the previous one leaves
-  assign more      = (d4_rest_r != '0);
-  assign advance   = (enq_fire || disc_fire) && more;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      d4_valid_r   <= 1'b0;
-      d4_enq_r     <= 1'b0;
-      d4_cfg_r     <= 1'b0;
-      d4_rw_r      <= 1'b0;
-      d4_disc_r    <= 1'b0;
-      d4_ret_r     <= 1'b0;
-      d4_barrier_r <= 1'b0;
-      evt_r        <= '0;
-      svc_evt_r    <= '0;
-    end else begin
-      evt_r     <= take ? evt_nxt : '0;
-      svc_evt_r <= take ? svc_nxt : '0;
-      if (take) begin
-        d4_valid_r   <= 1'b1;
-        d4_enq_r     <= is_fwd || is_ur_cpl;
-        d4_cfg_r     <= is_local;
-        d4_rw_r      <= is_ur_cpl;
-        d4_disc_r    <= (is_drop && (head_cells != '0)) || (is_ur_cpl && (head_cells > 1));
-        d4_ret_r     <= is_drop && sl_charged_r[free_ptr_r];
-        d4_barrier_r <= sl_barrier_r[free_ptr_r];
-      end else begin
-        if (d4_done) begin
-          d4_valid_r <= 1'b0;
-        end
-        if (enq_fire && !more) begin
-          d4_enq_r <= 1'b0;
-        end
-        if (cfg_fire) begin
-          d4_cfg_r <= 1'b0;
-        end
-        if (rw_gnt) begin
-          d4_rw_r <= 1'b0;
-        end
-        if (disc_fire && !more) begin
-          d4_disc_r <= 1'b0;
-        end
-        if (ret_fire) begin
-          d4_ret_r <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      d4_port_r     <= is_copy ? first_port : is_fwd ? head_route.port : PORT_W'(PORT_ID);
-      d4_cls_r      <= is_fwd ? head.cls : CLS_CPL;
-      d4_cell0_r    <= is_copy ? bc_cell0 : sl_cell0_r[free_ptr_r];
-      d4_cell1_r    <= is_copy ? bc_cell1 : sl_cell1_r[free_ptr_r];
-      d4_dwords_r   <= is_fwd ? head.dwords : TLP_DW_W'(UR_DWORDS);
-      d4_tx_data_r  <= is_fwd;
-      d4_ro_r       <= is_fwd ? ((head.cls == CLS_CPL) && head.attr[1]) : head.attr[1];
-      d4_ret_cls_r  <= head.cls;
-      d4_ret_data_r <= head.credits;
-      d4_req_id_r   <= head.req_id;
-      d4_tag_r      <= head.tag;
-      d4_tag9_r     <= head.tag9;
-      d4_tag8_r     <= head.tag8;
-      d4_tc_r       <= head.tc;
-      d4_attr_r     <= head.attr;
-      d4_cpl_bus_r  <= head.cpl_bus;
-      if (is_ur_cpl) begin
-        d4_disc_cell0_r <= sl_cell1_r[free_ptr_r];
-        d4_disc_cell1_r <= sl_cell2_r[free_ptr_r];
-        d4_disc_cells_r <= head_cells - 1'b1;
-      end else if (head.bcast) begin
-        d4_disc_cell0_r <= bc_cell0;
-        d4_disc_cell1_r <= bc_cell1;
-        d4_disc_cells_r <= head_cells;
-      end else begin
-        d4_disc_cell0_r <= sl_cell0_r[free_ptr_r];
-        d4_disc_cell1_r <= sl_cell1_r[free_ptr_r];
-        d4_disc_cells_r <= head_cells;
-      end
-    end else if (advance) begin
-      d4_port_r       <= next_port;
-      d4_cell0_r      <= bc_cell0;
-      d4_cell1_r      <= bc_cell1;
-      d4_disc_cell0_r <= bc_cell0;
-      d4_disc_cell1_r <= bc_cell1;
-    end
-  end
+  csw_ingress_decide #(
+    .PORT_ID (PORT_ID)
+  ) u_decide (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_parse         (parse),
+    .i_cfg_info      (cfg_info),
+    .i_complete      (complete),
+    .i_head          (sl_info_r[free_ptr_r]),
+    .i_head_route    (sl_route_r[free_ptr_r]),
+    .i_head_cells    (sl_cells_r[free_ptr_r]),
+    .i_head_up       (sl_up_r[free_ptr_r]),
+    .i_head_abandon  (sl_abandon_r[free_ptr_r]),
+    .i_head_overflow (sl_overflow_r[free_ptr_r]),
+    .i_head_len_err  (sl_len_err_r[free_ptr_r]),
+    .i_head_charged  (sl_charged_r[free_ptr_r]),
+    .i_head_barrier  (sl_barrier_r[free_ptr_r]),
+    .i_head_cell0    (sl_cell0_r[free_ptr_r]),
+    .i_head_cell1    (sl_cell1_r[free_ptr_r]),
+    .i_head_cell2    (sl_cell2_r[free_ptr_r]),
+    .o_take          (take),
+    .o_is_copy       (is_copy),
+    .o_is_drop       (is_drop),
+    .i_bc_mask       (bc_mask),
+    .i_bc_rest       (bc_rest),
+    .i_bc_repl       (bc_repl),
+    .i_bc_repl_cells (bc_repl_cells),
+    .i_bc_first_port (bc_first_port),
+    .i_bc_next_port  (bc_next_port),
+    .i_bc_cell0      (bc_cell0),
+    .i_bc_cell1      (bc_cell1),
+    .o_advance       (advance),
+    .o_rw_req        (rw_req),
+    .o_rw_cell       (rw_cell),
+    .o_rw_data       (ur_hdr),
+    .i_rw_gnt        (rw_gnt),
+    .o_valid         (out_valid),
+    .o_more          (more),
+    .o_barrier_done  (barrier_done),
+    .o_out_up        (out_up),
+    .o_ret_valid     (o_ret_valid),
+    .o_ret_cls       (o_ret_cls),
+    .o_ret_data      (o_ret_data),
+    .i_ret_ready     (i_ret_ready),
+    .o_disc_valid    (o_disc_valid),
+    .o_disc_cell0    (o_disc_cell0),
+    .o_disc_cell1    (o_disc_cell1),
+    .o_disc_cells    (o_disc_cells),
+    .i_disc_ready    (i_disc_ready),
+    .o_enq_valid     (o_enq_valid),
+    .i_enq_ready     (i_enq_ready),
+    .o_enq_port      (o_enq_port),
+    .o_enq_cls       (o_enq_cls),
+    .o_enq_desc      (o_enq_desc),
+    .o_cfg_valid     (o_cfg_valid),
+    .i_cfg_ready     (i_cfg_ready),
+    .o_cfg_req       (o_cfg_req),
+    .o_evt           (o_evt),
+    .o_svc_evt       (o_svc_evt)
+  );
 
   // ===========================================================================
   // Broadcast copies, port 0 only
@@ -859,232 +664,63 @@ module csw_ingress_port
   // one broadcast is between parse and decision, because it holds the
   // barrier, so one set of registers serves it.
   if (PORT_ID == 0) begin : g_bcast
-    localparam int ROOM_W   = $clog2(REPL_CELLS + 1);
-    localparam int SUM_W    = ROOM_W + 2;
-    localparam int COPIES_N = NUM_PORTS - 1;
-
-    logic [NUM_PORTS-1:1]                 p1_copies;
-    logic [2:0]                           p1_count;
-    logic [9:0]                           p1_len;
-    logic                                 p1_long;
-    logic [7:0]                           p1_dw_round;
-    logic [CELL_CNT_W-1:0]                p1_cells;
-    logic [ROOM_W-1:0]                    p1_need;
-    logic                                 p1_fits;
-    logic                                 p1_is_bcast;
-    logic                                 ok_r;
-    logic                                 need_valid_r;
-    logic [ROOM_W-1:0]                    need_r;
-    logic                                 ok_nxt;
-    logic [SUM_W-1:0]                     room_base;
-    logic                                 take_room;
-    logic [ROOM_W-1:0]                    back_r;
-    logic                                 cur_r;
-    logic [2:0]                           copies_r;
-    logic [ROOM_W-1:0]                    room_r;
-    logic [ROOM_W-1:0]                    added_r;
-    logic [NUM_PORTS-1:0]                 ret_valid_r;
-    logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0] ret_cells_r;
-    logic [SUM_W-1:0]                     ret_sum;
-    logic [COPIES_N-1:0][CELL_W-1:0]      cell0_r;
-    logic [COPIES_N-1:0][CELL_W-1:0]      cell1_r;
-    logic [CELL_CNT_W-1:0]                cells_r;
-    logic                                 load;
-    logic                                 take_copies;
-
-    function automatic logic bcast_type(input logic [7:0] byte0);
-      return ((byte0[7:5] == FMT_4DW) || (byte0[7:5] == FMT_4DW_DATA))
-             && (byte0[4:0] == {TYPE_MSG_HI, MSG_RT_BCAST});
-    endfunction
-
-    function automatic logic [PORT_W-1:0] lowest(input logic [NUM_PORTS-1:1] mask);
-      logic [PORT_W-1:0] port;
-      port = '0;
-      for (int k = NUM_PORTS - 1; k >= 1; k--) begin
-        if (mask[k]) begin
-          port = PORT_W'(k);
-        end
-      end
-      return port;
-    endfunction
-
-    function automatic logic [NUM_PORTS-1:1] drop_lowest(input logic [NUM_PORTS-1:1] mask);
-      return mask & (mask - 1'b1);
-    endfunction
-
-    // Reserve cells for the header in the beat register. A Length beyond
-    // 512 bytes is malformed and stores nothing, so it needs none.
-    assign p1_is_bcast = bcast_type(p1_data_r[7:0]);
-    assign p1_copies   = p1_up_r[NUM_PORTS-1:1];
-    assign p1_count    = 3'($countones(p1_copies));
-    assign p1_len      = {p1_data_r[17:16], p1_data_r[31:24]};
-    assign p1_long     = p1_data_r[6] && ((p1_len == '0) || (p1_len > 10'd128));
-    assign p1_dw_round = (p1_len[7:0] & {8{p1_data_r[6]}}) + 8'(p1_data_r[23]) + 8'd11;
-    assign p1_cells    = CELL_CNT_W'(p1_dw_round >> 3);
-
-    always_comb begin
-      case (p1_count)
-        3'd2:    p1_need = ROOM_W'(p1_cells);
-        3'd3:    p1_need = ROOM_W'({p1_cells, 1'b0});
-        3'd4:    p1_need = ROOM_W'(p1_cells) + ROOM_W'({p1_cells, 1'b0});
-        default: p1_need = '0;
-      endcase
-      if (p1_long) begin
-        p1_need = '0;
-      end
-    end
-
-    assign p1_fits     = need_valid_r && (need_r <= room_r);
-    assign ok_nxt      = p1_hold && p1_is_bcast && p1_fits;
-    assign bc_wait     = p1_is_bcast && !ok_r;
-    assign bc_wait_nxt = (rx_fire ? bcast_type(i_rx_data[7:0]) : p1_is_bcast) && !ok_nxt;
-    assign bc_none     = info.bcast && (p1_count == '0);
-    assign bc_cur      = parse ? info.bcast : cur_r;
-    assign bc_copies   = copies_r;
-    assign bc_mask     = sl_up_r[free_ptr_r][NUM_PORTS-1:1];
-    assign bc_cell0    = cell0_r[0];
-    assign bc_cell1    = cell1_r[0];
-    assign d4_repl_data = TLP_DCRED_W'(cells_r);
-    assign first_port  = lowest(bc_mask);
-    assign next_port   = lowest(d4_rest_r);
-
-    // Reserve: taken at the parse, given back by copies leaving or dropped.
-    // Returns are added a cycle late, which only delays a waiting header.
-    assign take_room   = parse && info.bcast && consume && !info.bad;
-    assign take_copies = take && head.bcast && (is_copy || (head_cells != '0));
-    assign load        = take_copies || advance;
-
-    always_comb begin
-      ret_sum = '0;
-      for (int e = 0; e < NUM_PORTS; e++) begin
-        ret_sum = ret_sum + (ret_valid_r[e] ? SUM_W'(ret_cells_r[e]) : '0);
-      end
-      room_base = SUM_W'(room_r) + SUM_W'(back_r) + ret_sum;
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        ok_r        <= 1'b0;
-        need_valid_r <= 1'b0;
-        back_r      <= '0;
-        cur_r       <= 1'b0;
-        copies_r    <= '0;
-        added_r     <= '0;
-        room_r      <= ROOM_W'(REPL_CELLS);
-        ret_valid_r <= '0;
-        d4_rest_r   <= '0;
-        d4_repl_r   <= 1'b0;
-      end else begin
-        ok_r         <= ok_nxt;
-        need_valid_r <= p1_hold && p1_is_bcast;
-        ret_valid_r  <= i_repl_ret_valid;
-        back_r       <= (take && head.bcast && is_drop) ? added_r : '0;
-        room_r       <= ROOM_W'(take_room ? room_base - SUM_W'(need_r) : room_base);
-        if (parse) begin
-          cur_r <= info.bcast;
-        end
-        if (parse && info.bcast) begin
-          copies_r <= p1_count;
-          added_r  <= take_room ? need_r : '0;
-        end
-        if (take) begin
-          d4_rest_r <= take_copies ? drop_lowest(bc_mask) : '0;
-          d4_repl_r <= 1'b0;
-        end else if (advance) begin
-          d4_rest_r <= drop_lowest(d4_rest_r);
-          d4_repl_r <= 1'b1;
-        end
-      end
-    end
-
-    // Each copy's first two cells, named by the lookahead at the first write
-    always_ff @(posedge i_clk) begin
-      ret_cells_r <= i_repl_ret_cells;
-      need_r      <= p1_need;
-      if (take) begin
-        cells_r <= head_cells;
-      end
-      if (bc_first) begin
-        for (int c = 0; c < COPIES_N; c++) begin
-          cell0_r[c] <= i_pre_up_cell[c];
-          case (copies_r)
-            3'd2:    cell1_r[c] <= i_pre_up_cell[c+2];
-            3'd3:    cell1_r[c] <= i_pre_up_cell[c+3];
-            3'd4:    cell1_r[c] <= i_pre_up_cell[c+4];
-            default: cell1_r[c] <= i_pre_up_cell[c+1];
-          endcase
-        end
-      end else if (load) begin
-        for (int c = 0; c < COPIES_N - 1; c++) begin
-          cell0_r[c] <= cell0_r[c+1];
-          cell1_r[c] <= cell1_r[c+1];
-        end
-      end
-    end
-
-`ifndef SYNTHESIS
-    a_reserve_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(room_r) <= REPL_CELLS);
-    a_reserve_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take_room |-> need_valid_r && (need_r == p1_need) && (need_r <= room_r));
-    a_reserve_back : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(room_base) <= REPL_CELLS);
-    a_one_broadcast : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      parse && info.bcast |-> !barrier_r && !(d4_valid_r && more));
-    a_copy_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take && is_copy |-> head_cells == CELL_CNT_W'((head.dwords + TLP_DW_W'(CELL_DW - 1)) >> 3));
-    a_copies_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_enq_valid && more |-> ((d4_rest_r & ((NUM_PORTS - 1)'(1) << (d4_port_r - 1'b1)))
-                               == '0) && (d4_port_r != '0));
-`endif
+    csw_ingress_bcast u_bcast (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rx_fire        (rx_fire),
+      .i_rx_byte0       (i_rx_data[7:0]),
+      .i_hold           (p1_hold),
+      .i_beat           (p1_data_r[31:0]),
+      .i_beat_up        (p1_up_r[NUM_PORTS-1:1]),
+      .o_wait           (bc_wait),
+      .o_wait_nxt       (bc_wait_nxt),
+      .i_parse          (parse),
+      .i_bcast          (info.bcast),
+      .i_consume        (consume),
+      .i_bad            (info.bad),
+      .o_none           (bc_none),
+      .o_cur            (bc_cur),
+      .o_copies         (bc_copies),
+      .i_take           (take),
+      .i_head_bcast     (sl_info_r[free_ptr_r].bcast),
+      .i_head_up        (sl_up_r[free_ptr_r][NUM_PORTS-1:1]),
+      .i_head_cells     (sl_cells_r[free_ptr_r]),
+      .i_head_dwords    (sl_info_r[free_ptr_r].dwords),
+      .i_is_copy        (is_copy),
+      .i_is_drop        (is_drop),
+      .i_advance        (advance),
+      .o_mask           (bc_mask),
+      .o_rest           (bc_rest),
+      .o_repl           (bc_repl),
+      .o_repl_cells     (bc_repl_cells),
+      .o_first_port     (bc_first_port),
+      .o_next_port      (bc_next_port),
+      .o_cell0          (bc_cell0),
+      .o_cell1          (bc_cell1),
+      .i_copy_first     (bc_first),
+      .i_pre_up_cell    (i_pre_up_cell),
+      .i_repl_ret_valid (i_repl_ret_valid),
+      .i_repl_ret_cells (i_repl_ret_cells)
+    );
   end else begin : g_no_bcast
     logic unused_bcast;
-    assign unused_bcast = ^{i_pre_up_cell, i_pre_up_valid, i_repl_ret_valid, i_repl_ret_cells,
-                            bc_first, head.bcast};
-    assign bc_wait      = 1'b0;
-    assign bc_wait_nxt  = 1'b0;
-    assign bc_none      = 1'b0;
-    assign bc_cur       = 1'b0;
-    assign bc_copies    = '0;
-    assign bc_mask      = '0;
-    assign bc_cell0     = '0;
-    assign bc_cell1     = '0;
-    assign d4_rest_r    = '0;
-    assign d4_repl_r    = 1'b0;
-    assign d4_repl_data = '0;
-    assign first_port   = '0;
-    assign next_port    = '0;
+    assign unused_bcast  = ^{i_pre_up_cell, i_pre_up_valid, i_repl_ret_valid, i_repl_ret_cells,
+                             bc_first, is_drop, is_copy, advance};
+    assign bc_wait       = 1'b0;
+    assign bc_wait_nxt   = 1'b0;
+    assign bc_none       = 1'b0;
+    assign bc_cur        = 1'b0;
+    assign bc_copies     = '0;
+    assign bc_mask       = '0;
+    assign bc_cell0      = '0;
+    assign bc_cell1      = '0;
+    assign bc_rest       = '0;
+    assign bc_repl       = 1'b0;
+    assign bc_repl_cells = '0;
+    assign bc_first_port = '0;
+    assign bc_next_port  = '0;
   end
 
-  // Configuration requests leave port 0 only
-  if (PORT_ID == 0) begin : g_cfg
-    always_comb begin
-      o_cfg_req           = '0;
-      o_cfg_req.head_cell = d4_cell0_r;
-      o_cfg_req.type1     = cfg_r.type1;
-      o_cfg_req.bus       = cfg_r.bus;
-      o_cfg_req.dev       = cfg_r.dev;
-      o_cfg_req.func      = cfg_r.func;
-      o_cfg_req.reg_num   = cfg_r.reg_num;
-      o_cfg_req.first_be  = cfg_r.first_be;
-      o_cfg_req.write     = cfg_r.write;
-      o_cfg_req.wdata     = cfg_r.wdata;
-      o_cfg_req.req_id    = d4_req_id_r;
-      o_cfg_req.tag       = d4_tag_r;
-      o_cfg_req.tc        = d4_tc_r;
-      o_cfg_req.attr      = d4_attr_r;
-      o_cfg_req.req_data  = TLP_DCRED_W'(d4_ret_data_r);
-    end
-    assign o_cfg_valid = d4_valid_r && d4_cfg_r;
-  end else begin : g_no_cfg
-    logic unused_cfg;
-    assign o_cfg_valid = 1'b0;
-    assign o_cfg_req   = '0;
-    assign unused_cfg  = i_cfg_ready ^ (^cfg_r) ^ (^cfg_info);
-  end
-
-  logic unused_fields;
-  assign unused_fields = head.known ^ cfg_r.request;
 
   // ===========================================================================
   // Pipeline occupancy
@@ -1094,7 +730,6 @@ module csw_ingress_port
   // to. A TLP received whole counts its own port as up, because it belongs to
   // the old link.
   logic [NUM_PORTS-1:0]            slots_up;
-  logic [NUM_PORTS-1:0]            out_up;
   logic [NUM_PORTS-1:0]            hold_up;
 
   always_ff @(posedge i_clk) begin
@@ -1118,11 +753,10 @@ module csw_ingress_port
     end
   end
 
-  assign out_up     = (d4_valid_r && d4_enq_r) ? ((NUM_PORTS'(1) << d4_port_r) | {d4_rest_r, 1'b0}) : '0;
   // A header waiting in the beat register has sampled its link state already
   assign hold_up    = (p1_valid_r && p1_sop_r) ? (p1_up_r & ~OWN_PORT) : '0;
   assign o_route_up = slots_up | out_up | hold_up;
-  assign o_busy     = p1_valid_r || cur_open_r || (slot_count_r != '0) || d4_valid_r;
+  assign o_busy     = p1_valid_r || cur_open_r || (slot_count_r != '0) || out_valid;
 
   // ===========================================================================
   // Assertions
@@ -1165,38 +799,31 @@ module csw_ingress_port
                                      && $stable(o_disc_cell1) && $stable(o_disc_cells));
   a_wr_not_after_decision : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take |-> sl_pending_r[free_ptr_r] == '0);
-  a_enq_after_rewrite : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_enq_valid |-> !d4_rw_r);
   a_cells_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |-> head_cells <= CELL_CNT_W'(MAX_CELLS));
+    take |-> sl_cells_r[free_ptr_r] <= CELL_CNT_W'(MAX_CELLS));
   a_cells_implied : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     resolve && keep_cell |-> cell_idx < CELL_CNT_W'(MAX_CELLS));
-  a_disc_has_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_disc_valid |-> o_disc_cells != '0);
   a_overflow_no_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && sl_overflow_r[free_ptr_r] |-> head_cells == '0);
+    take && sl_overflow_r[free_ptr_r] |-> sl_cells_r[free_ptr_r] == '0);
   a_credit_limit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     consume |-> ((i_cl_hdr[info.cls] - sel_cr_hdr) >= 8'd1) && (DCRED_W'(info.credits) <= avail_data));
   a_no_alloc_full : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     parse |-> slot_count_r < SLOT_W'(SLOTS));
-  a_fwd_has_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && (is_fwd || is_local || is_ur_cpl) |-> head_cells != '0);
-  a_fwd_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && is_fwd |-> head.credits <= LEN_DCRED_W'(32));
   a_evt_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0(o_evt));
   a_one_resolve : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(resolve && drop_half));
   a_route_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     route_valid |-> !sl_routed_r[route_slot]);
-  a_snapshot_fwd : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && is_fwd && !is_copy |-> sl_up_r[free_ptr_r][head_route.port]);
-  a_snapshot_ur : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take && is_ur_cpl |-> sl_up_r[free_ptr_r][PORT_ID]);
   a_route_up_enq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_enq_valid |-> o_route_up[o_enq_port]);
   a_busy_enq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_enq_valid || o_disc_valid || o_ret_valid || o_cfg_valid) |-> o_busy);
+  // A header waiting for the decoder is still part of the pipeline
+  a_waiting_header_busy : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p1_valid_r && p1_sop_r |-> o_busy && ((o_route_up & hold_up) == hold_up));
+  a_one_broadcast : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    parse && info.bcast |-> !barrier_r && !(out_valid && more));
   if (PORT_ID != 0) begin : g_no_cfg_check
     a_no_barrier : assert property (@(posedge i_clk) disable iff (!i_rst_n) !barrier_r);
   end

@@ -1447,3 +1447,51 @@ async def test_pair_mixed_traffic(dut):
         got = [("fwd", item["port"], item["cls"]) for item in env.enq]
         assert got == sent[env.member], f"port {env.port}: {got} against {sent[env.member]}"
         assert all(item["desc"]["stamp_src"] == env.port for item in env.enq)
+
+
+@cocotb.test()
+async def test_pair_link_down_while_waiting(dut):
+    """Both members take a one-beat write in the same cycle, so one header waits
+    for the decoder, and one member's link falls 0 to 3 cycles later. The
+    waiting header still counts as busy, is decided on the old link and is
+    counted as received exactly once, and the counts clear after it."""
+    envs = await pair_envs(dut)
+    if envs is None:
+        return
+    tallies = [[0], [0]]
+    for env, tally in zip(envs, tallies):
+        cocotb.start_soon(count_receipts(env, tally))
+    sent = [[], []]
+    tag = 0
+    for offset in range(4):
+        for victim in (envs[1], envs[0], envs[1], envs[0]):
+            for env in envs:
+                target = 3 if env.port != 3 else 4
+                data = wire(mwr(mem_addr(target) + 4 * tag, 1, tag=tag & 0xff))
+                sent[env.member].append(data)
+                env.send(data)
+                tag += 1
+            waited = 0
+            while any(env.beats for env in envs):
+                await RisingEdge(dut.i_clk)
+                waited = victim.watchdog(waited, "both beats taken")
+            for _ in range(offset):
+                await FallingEdge(dut.i_clk)
+            await FallingEdge(dut.i_clk)
+            victim.link = False
+            dut.i_port_up.value = ((1 << PORTS) - 1) & ~(1 << victim.port)
+            for _ in range(20):
+                await RisingEdge(dut.i_clk)
+            await FallingEdge(dut.i_clk)
+            assert int(victim.dut.o_cr_hdr.value) == 0, f"port {victim.port}: counts not cleared"
+            dut.i_port_up.value = (1 << PORTS) - 1
+            victim.link = True
+            for env in envs:
+                await env.idle(10)
+    for env in envs:
+        await env.idle(40)
+    for env, tally in zip(envs, tallies):
+        check_single_beats(env, 3 if env.port != 3 else 4, sent[env.member])
+        assert tally[0] == len(sent[env.member]), \
+            f"port {env.port}: {tally[0]} receipts counted for {len(sent[env.member])} TLPs"
+        assert not env.ret and not env.disc and not env.evt, (env.ret, env.disc, env.evt)

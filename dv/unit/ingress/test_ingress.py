@@ -10,7 +10,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from unit_run import run_unit  # noqa: E402
 
 FILES = ["csw_pkg.sv", "csw_ingress_pkg.sv", "csw_ingress_decode.sv", "csw_ingress_wbuf.sv",
-         "csw_ingress_port.sv", "csw_ingress.sv"]
+         "csw_ingress_bcast.sv", "csw_ingress_decide.sv", "csw_ingress_port.sv",
+         "csw_ingress.sv"]
 
 
 def test_ingress_up():
