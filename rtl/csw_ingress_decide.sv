@@ -121,6 +121,40 @@ module csw_ingress_decide
   logic                     advance;
   ing_evt_t                 evt_r;
   svc_evt_t                 svc_evt_r;
+  logic [NUM_PORTS-1:1]     bc_mask;
+  logic [NUM_PORTS-1:1]     bc_rest;
+  logic                     bc_repl;
+  logic [TLP_DCRED_W-1:0]   bc_repl_cells;
+  logic [PORT_W-1:0]        bc_first_port;
+  logic [PORT_W-1:0]        bc_next_port;
+  logic [CELL_W-1:0]        bc_cell0;
+  logic [CELL_W-1:0]        bc_cell1;
+
+  // Copies exist on port 0 alone, so the other ports drop these inputs here
+  // and the copy logic folds away in a hierarchical build
+  if (PORT_ID == 0) begin : g_copies
+    assign bc_mask       = i_bc_mask;
+    assign bc_rest       = i_bc_rest;
+    assign bc_repl       = i_bc_repl;
+    assign bc_repl_cells = i_bc_repl_cells;
+    assign bc_first_port = i_bc_first_port;
+    assign bc_next_port  = i_bc_next_port;
+    assign bc_cell0      = i_bc_cell0;
+    assign bc_cell1      = i_bc_cell1;
+  end else begin : g_no_copies
+    logic unused_copies;
+    assign unused_copies = ^{i_bc_mask, i_bc_rest, i_bc_repl, i_bc_repl_cells, i_bc_first_port,
+                             i_bc_next_port, i_bc_cell0, i_bc_cell1, i_head.bcast};
+    assign bc_mask       = '0;
+    assign bc_rest       = '0;
+    assign bc_repl       = 1'b0;
+    assign bc_repl_cells = '0;
+    assign bc_first_port = '0;
+    assign bc_next_port  = '0;
+    assign bc_cell0      = '0;
+    assign bc_cell1      = '0;
+  end
+
 
   // ===========================================================================
   // Configuration request fields, port 0 only
@@ -155,7 +189,12 @@ module csw_ingress_decide
   ing_evt_t              evt_nxt;
   svc_evt_t              svc_nxt;
 
-  assign head       = i_head;
+  always_comb begin
+    head = i_head;
+    if (PORT_ID != 0) begin
+      head.bcast = 1'b0;
+    end
+  end
   assign head_cells = i_head_cells;
   assign head_route = i_head_route;
   assign take       = i_complete && (!d4_valid_r || d4_done);
@@ -198,7 +237,7 @@ module csw_ingress_decide
           end
         end
         default: begin
-          if (head.bcast && (i_bc_mask != '0)) begin
+          if (head.bcast && (bc_mask != '0)) begin
             is_fwd           = 1'b1;
             is_copy          = 1'b1;
             evt_nxt.poisoned = head.ep;
@@ -209,7 +248,7 @@ module csw_ingress_decide
           svc_nxt.kind   = svc_kind_e'((PORT_ID == 0) ? head.tag[2:0] : {1'b0, head.tag[1:0]});
           svc_nxt.intx   = (PORT_ID == 0) ? 2'd0 : head.tag[4:3];
           svc_nxt.power  = (PORT_ID == 0) ? head.req_id[9:0] : 10'd0;
-          svc_nxt.copies = head.bcast ? i_bc_mask : '0;
+          svc_nxt.copies = head.bcast ? bc_mask : '0;
         end
       endcase
     end
@@ -244,9 +283,9 @@ module csw_ingress_decide
     o_enq_desc.tx_data   = d4_tx_data_r ? TLP_DCRED_W'(d4_ret_data_r) : '0;
     o_enq_desc.ro        = d4_ro_r;
     o_enq_desc.stamp_src = SRC_W'(PORT_ID);
-    o_enq_desc.ret_src   = i_bc_repl ? SRC_REPL : SRC_W'(PORT_ID);
+    o_enq_desc.ret_src   = bc_repl ? SRC_REPL : SRC_W'(PORT_ID);
     o_enq_desc.ret_cls   = d4_ret_cls_r;
-    o_enq_desc.ret_data  = i_bc_repl ? i_bc_repl_cells : TLP_DCRED_W'(d4_ret_data_r);
+    o_enq_desc.ret_data  = bc_repl ? bc_repl_cells : TLP_DCRED_W'(d4_ret_data_r);
   end
 
   // UR completion header in stream byte order
@@ -271,7 +310,7 @@ module csw_ingress_decide
                      && (!d4_ret_r || ret_fire) && !more;
 
   // Each further copy of a broadcast is loaded as the previous one leaves
-  assign more      = (i_bc_rest != '0);
+  assign more      = (bc_rest != '0);
   assign advance   = (enq_fire || disc_fire) && more;
 
   always_ff @(posedge i_clk) begin
@@ -321,10 +360,10 @@ module csw_ingress_decide
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      d4_port_r     <= is_copy ? i_bc_first_port : is_fwd ? head_route.port : PORT_W'(PORT_ID);
+      d4_port_r     <= is_copy ? bc_first_port : is_fwd ? head_route.port : PORT_W'(PORT_ID);
       d4_cls_r      <= is_fwd ? head.cls : CLS_CPL;
-      d4_cell0_r    <= is_copy ? i_bc_cell0 : i_head_cell0;
-      d4_cell1_r    <= is_copy ? i_bc_cell1 : i_head_cell1;
+      d4_cell0_r    <= is_copy ? bc_cell0 : i_head_cell0;
+      d4_cell1_r    <= is_copy ? bc_cell1 : i_head_cell1;
       d4_dwords_r   <= is_fwd ? head.dwords : TLP_DW_W'(UR_DWORDS);
       d4_tx_data_r  <= is_fwd;
       d4_ro_r       <= is_fwd ? ((head.cls == CLS_CPL) && head.attr[1]) : head.attr[1];
@@ -342,8 +381,8 @@ module csw_ingress_decide
         d4_disc_cell1_r <= i_head_cell2;
         d4_disc_cells_r <= head_cells - 1'b1;
       end else if (head.bcast) begin
-        d4_disc_cell0_r <= i_bc_cell0;
-        d4_disc_cell1_r <= i_bc_cell1;
+        d4_disc_cell0_r <= bc_cell0;
+        d4_disc_cell1_r <= bc_cell1;
         d4_disc_cells_r <= head_cells;
       end else begin
         d4_disc_cell0_r <= i_head_cell0;
@@ -351,11 +390,11 @@ module csw_ingress_decide
         d4_disc_cells_r <= head_cells;
       end
     end else if (advance) begin
-      d4_port_r       <= i_bc_next_port;
-      d4_cell0_r      <= i_bc_cell0;
-      d4_cell1_r      <= i_bc_cell1;
-      d4_disc_cell0_r <= i_bc_cell0;
-      d4_disc_cell1_r <= i_bc_cell1;
+      d4_port_r       <= bc_next_port;
+      d4_cell0_r      <= bc_cell0;
+      d4_cell1_r      <= bc_cell1;
+      d4_disc_cell0_r <= bc_cell0;
+      d4_disc_cell1_r <= bc_cell1;
     end
   end
 
@@ -405,7 +444,7 @@ module csw_ingress_decide
 
   // The output stage names the one port it still enqueues to, and the
   // copies of a broadcast still to go
-  assign o_out_up = (d4_valid_r && d4_enq_r) ? ((NUM_PORTS'(1) << d4_port_r) | {i_bc_rest, 1'b0})
+  assign o_out_up = (d4_valid_r && d4_enq_r) ? ((NUM_PORTS'(1) << d4_port_r) | {bc_rest, 1'b0})
                                              : '0;
 
   // ===========================================================================
@@ -425,7 +464,7 @@ module csw_ingress_decide
   a_snapshot_ur : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && is_ur_cpl |-> i_head_up[PORT_ID]);
   a_copies_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_enq_valid && more |-> ((i_bc_rest & ((NUM_PORTS - 1)'(1) << (d4_port_r - 1'b1)))
+    o_enq_valid && more |-> ((bc_rest & ((NUM_PORTS - 1)'(1) << (d4_port_r - 1'b1)))
                              == '0) && (d4_port_r != '0));
 `endif
 
