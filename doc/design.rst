@@ -243,8 +243,11 @@ including two ports, four cells and two banks.
 ==========
 
 The ingress is a pipeline holding up to one TLP per stage and accepts one beat
-per cycle while TLPs arrive back to back. Its budget from the transfer of a
-one-beat TLP in cycle 0 to ``o_enq_valid`` is 4 cycles:
+per cycle while TLPs arrive back to back. Port 0 has one ``csw_ingress``
+instance of its own. Ports 1 and 2 share a second instance, and ports 3 and 4
+a third, in which the two ports keep all their per-port state and share one
+header decoder. The budget from the transfer of a one-beat TLP in cycle 0 to
+``o_enq_valid`` is 4 cycles:
 
 ===== ===========================================================
 Cycle Step
@@ -255,6 +258,31 @@ Cycle Step
 3     End checks, decision
 4     Head rewrite granted where needed, enqueue
 ===== ===========================================================
+
+On an idle pair the decoder is granted to a header in the cycle it is parsed,
+so the budget holds for every port. A header that meets its partner's header
+waits at most one cycle for the decoder (section 3.2).
+
+The instance is split into the modules listed in the following table.
+
+====================== ========= =============================================
+Module                 Instances Contents
+====================== ========= =============================================
+``csw_ingress``        3         Decoder arbitration, the ports of the instance
+``csw_ingress_decode`` 3         Header parse, malformed checks, window
+                                 compares, route
+``csw_ingress_port``   5         Intake and beat stage, receive credits, TLP
+                                 tracking, slot table, pipeline occupancy
+``csw_ingress_wbuf``   5         Cell buffer and store write port
+``csw_ingress_decide`` 5         Decision, output stage, UR completion header,
+                                 configuration request fields (port 0)
+``csw_ingress_bcast``  1         Replication reserve and broadcast copies
+                                 (port 0)
+====================== ========= =============================================
+
+The ports of ``csw_ingress`` are vectors with one element per port of the
+instance (``MEMBERS`` is 1 for port 0 and 2 for a pair). The configuration
+request and broadcast ports exist for port 0 only.
 
 3.1 Intake and cell buffer
 --------------------------
@@ -277,33 +305,93 @@ for its parse, so that entry still holds it.
 The buffer has a lead lane, holding the first beat of each cell and the cell's
 state, and on 128-bit ports a tail lane for second beats. The lead lane shifts
 on every push, so its newest entry is always entry 0 and a cell is resolved
-in entry 0, or in entry 1 when a push moves it in the same cycle. The depths are set by
-the two cycles from a transfer to the earliest write request and by the
-registered ready, as the following table shows.
+in entry 0, or in entry 1 when a push moves it in the same cycle.
 
-============ ===== ========== ================================================
-Lane         Depth Entry bits Sized for
-============ ===== ========== ================================================
-Lead, port 0 2     256        One-beat TLPs back to back with no grant wait,
-                              behind the 256-bit beat register
-Lead, 1 to 4 3     128        One-beat TLPs back to back with no grant wait
-Tail, 1 to 4 2     128        Two-beat cells at full rate with grant waits of
-                              up to one cycle
-============ ===== ========== ================================================
+Each place in the buffer is held from the transfer of its beat to the grant of
+its cell. Because ``o_rx_ready`` for cycle t+1 is set at the end of cycle t,
+before the store has answered the request of cycle t+1, every lane holds one
+entry more than the cells in flight, so that a beat taken in cycle t+1 has a
+place even if nothing is granted. The places are counted by cycle in the
+following table, for a beat transferred in cycle t and its cell granted at
+once.
+
+============ ===== ========== ============================= ==================
+Place        Depth Entry bits Held in cycles                Entries needed
+============ ===== ========== ============================= ==================
+Beat         1     256        t+1 (parse, resolve)          1
+register,
+port 0
+Lead lane,   2     256        t+2 (request and grant)       1 in flight, 1 for
+port 0                                                      the registered
+                                                            ready
+Lead lane,   3     128        t+1 (parse, resolve) and t+2  2 in flight, 1 for
+ports 1 to 4                  (request and grant)           the registered
+                                                            ready
+Tail lane,   2     128        t+1 and t+2 for a second beat 1 in flight (second
+ports 1 to 4                  taken in cycle t, because a   beats come every
+                              cell has one second beat in   other cycle), 1 for
+                              two cycles                    the registered
+                                                            ready
+============ ===== ========== ============================= ==================
+
+With one place fewer, port 0 would take a beat every second cycle (77 Gb/s
+against 126), a downstream port alone would take two one-beat TLPs in three
+cycles, and two-beat cells would come in at two beats in three cycles,
+against the 0.82 of the stream that a Gen4 x4 link uses. The buffer therefore
+has no entry to remove, and it holds 3,328 flops of beats over the five ports.
+A pair's write slot takes at most one cell per cycle, so the lanes of the two
+ports of a pair could be pooled into about four lead and three tail entries,
+which this build does not do.
 
 A longer grant wait lowers ``o_rx_ready`` until the buffer drains, so the
 ingress stays correct for any wait. Port 0 needs 0.84 cells per cycle at
 126 Gb/s against one per cycle offered by the stream, and ports 1 to 4 need
 0.41 against 0.5, which leaves room for occasional waits.
 
-3.2 Decode and routing
+3.2 Shared decoder
+------------------
+
+The decoder of a pair takes one header per cycle. This costs no rate, because
+every TLP writes at least one cell and the pair's single write slot of the
+store already limits the pair to one TLP per cycle. The two ports together
+take one-beat TLPs at one per cycle, and a port alone takes them at its
+stream rate.
+
+The decoder is granted one cycle ahead. A port asks for it (``o_dec_req_nxt``)
+when a header will be in its beat stage in the next cycle and will not wait
+there for a reason of its own (all slots full, the configuration barrier, the
+replication reserve). The grant is registered and used in the parse cycle,
+and the loser's ``o_rx_ready`` for that cycle is already low, because it is
+computed from the same grant. When both ports ask, the port that was not
+granted last goes first, so a header waits at most one cycle for the
+decoder and neither port can starve. A header that waits for its own
+reasons does not ask, so no grant is spent on it.
+
+The granted port's header, its link-up vector (section 3.5) and its slot
+number go to the decoder through a 2:1 multiplexer whose select is the
+registered grant. The decoder's first-stage results (class, credits, checks,
+Type 1 conversion, configuration fields) return to both ports and are used
+only by the port that parses. The route comes out one cycle later with the
+member that holds it, and only that port writes it into its slot.
+
+Each header samples the configuration (windows, bus numbers, enables, link
+state and power state) in its own parse cycle, so the snapshot rule of
+section 3.3 is unchanged. A header that waits for the decoder takes its
+snapshot one cycle later than it would on an idle pair.
+
+3.3 Decode and routing
 ----------------------
 
 All configuration inputs of a TLP's decode are sampled in the cycle its
-header is parsed. Each bridge that a TLP from this port can reach has one
-comparator set, whose operands are chosen from the Type field as the following
-table shows. A port never routes back to itself, so its own bridge has no set,
-and port 0 compares only the downstream bridges and the internal bus number.
+header is parsed. Each bridge that a TLP from the decoder's ports can reach has
+one comparator set, whose operands are chosen from the Type field as the
+following table shows. Port 0's decoder has no set for bridge 0 and compares
+only the downstream bridges and the internal bus number. A pair's decoder has
+the sets of all five bridges, because port 1 can reach bridge 2 and port 2
+bridge 1. A port never routes back to itself, so the claim of the parsing
+port's own bridge is masked in the second stage by the member that was
+granted, and the Max_Payload_Size, Bus Master Enable, power state and SERR#
+Enables of the ingress bridge are picked by the same member.
 
 ================ ============================= ===============================
 Routing kind     Wide pair (32 bits)           Narrow pairs (12 bits)
@@ -327,9 +415,13 @@ and a request in the upstream bridge's windows but in no downstream window is
 unsupported. With windows programmed outside the upstream bridge's windows, a
 request for bridge k's own window from port k is sent upstream.
 
-Up to three TLPs are held in slots between the parse and the decision (class,
-credits, dword count, route, cells, and the completion fields needed for a UR
-completion). Three slots let one-beat TLPs follow each other every cycle.
+Up to three TLPs per port are held in slots between the parse and the
+decision (class, credits, dword count, route, cells, and the completion fields
+needed for a UR completion). A slot is taken in the parse cycle (cycle 1) and
+given back when the decision is taken (cycle 3). The parse of cycle t checks
+the slot count registered at the end of cycle t-1, which still counts the
+TLP decided in cycle t, so one-beat TLPs back to back on one port need three
+slots. Section 3.6 lists what each slot holds.
 
 A Type 1 configuration request for device 0 on a downstream bridge's
 secondary bus is converted to Type 0 in the parse cycle, before its head cell
@@ -337,9 +429,11 @@ is written. Only a UR completion (3 dwords) rewrites the head cell at the
 decision, and the rewrite is granted before the enqueue. The digest needs no
 change in either case, because bit 0 of the Type field is a variant bit. No
 more cells are stored than the Length field implies, and none for a TLP that
-exceeds the credits available. Further beats are accepted and discarded.
+exceeds the credits available. Further beats are accepted and discarded. A
+header above the ingress bridge's Max_Payload_Size (at most 512 bytes) is
+malformed and stores nothing, so no TLP stores more than 17 cells.
 
-3.3 Decision
+3.4 Decision
 ------------
 
 The decision of each TLP is one of the following:
@@ -371,7 +465,7 @@ the ingress port and ``ret_cls`` equal to the TLP's class. For a UR completion
 ``tx_data`` is 0, ``ret_cls`` is the request's class and ``ret_data`` its data
 credits.
 
-3.4 Cut and short TLPs
+3.5 Cut and short TLPs
 ----------------------
 
 A TLP whose end beat was transferred while the link was up is received whole
@@ -388,12 +482,68 @@ was up has consumed credits, and they are returned. The header of an open TLP
 still in the beat register when the link drops consumes nothing and stores
 nothing, even if it is parsed after the link has come back.
 
+The same rules hold on every port for a header that waits in the beat stage,
+whether for a full slot table, the configuration barrier, the replication
+reserve or the shared decoder. A waiting header keeps ``o_busy`` high, so a
+one-beat TLP whose header loses the decoder to the partner port in the cycle
+its link falls is parsed in the next cycle, decided on the old link and
+counted as received by ``csw_fc``, which counts a change of a received count
+while the link was up or the ingress busy in the cycle before.
+
 The receive counts (``o_cr_hdr``, ``o_cr_data``) are cleared once the link is
 down and the pipeline is empty (``o_busy`` low), so a TLP received whole and
 parsed after the fall is still counted against the old link. The link state
 of the other ports is sampled with each header beat and used by that TLP's
 routing, so a header held before its parse keeps the state it was received
 under, and ``o_route_up`` includes it while it waits.
+
+3.6 Registers
+-------------
+
+Every register array and every copy of a beat in the ingress covers a cycle of
+the budget or a handshake that may wait. They are listed per port in the
+following table, and the cell buffer is sized by cycle in section 3.1.
+
+===================== ============= ================================================
+Register              Flops         Cycle or wait it covers
+===================== ============= ================================================
+Beat register, port 0 256           The parse cycle (cycle 1), in which the header is
+                                    checked before its cell is resolved. It is one
+                                    of the three places that port 0 needs
+Beat stage control    about 20      The same cycle on every port (markers, enables,
+                                    link-up vector of the header beat)
+Cell buffer           see 3.1       From the transfer to the grant of each cell
+Slot table, 3 slots   about 118     From the parse (cycle 1) to the decision (cycle
+                      per slot      3) of one-beat TLPs back to back. A slot keeps the
+                                    header fields of the decision and of a UR
+                                    completion (64), the route, the first
+                                    three cells (the third names the discard walk
+                                    of a UR completion's payload), the cells
+                                    written and pending, the end flags and the
+                                    link-up vector of the snapshot
+Received counts       60            The base specification's received counters of
+                                    three classes (8-bit header, 12-bit data),
+                                    which ``csw_fc`` reads for its advertisement
+                                    and the receipts of ``o_rx_idle``
+TLP being received    36            Cells, dwords and limits of the open TLP, which
+                                    its later beats need after the parse
+Output stage          about 130     Cycle 4 and every cycle that an enqueue,
+                                    configuration request, discard or credit return
+                                    waits for its ready. It holds the descriptor and
+                                    the UR completion fields after the slot has
+                                    been freed, and its outputs leave from flops
+Decoder, second stage 50 on port 0, The window compare split over cycles 1 and 2
+                      58 per pair
+Configuration request 65, port 0    From the parse to the acceptance by ``csw_cfg``,
+                      only          one request at a time behind the barrier
+Broadcast copies      about 150,    The first two cells of each copy and the
+                      port 0 only   replication reserve, one broadcast at a time
+===================== ============= ================================================
+
+Like the cell buffer, the slot tables of a pair could be pooled, because the
+two ports parse one header per cycle together. Each port keeps its own table
+in this build, because its TLPs are decided in their own order and a port
+alone still takes one-beat TLPs in every cycle.
 
 4. Ordering Queues
 ==================
@@ -1028,14 +1178,16 @@ reset, so it is low in the first cycle of a core reset as well.
 8.3 Pipeline Occupancy of the Ingress
 -------------------------------------
 
-Each ingress reports ``o_busy`` while its beat register holds a beat, a TLP is
-open, a slot holds a TLP between parse and decision, or its output stage has
-work left. ``o_route_up[j]`` is high while some TLP in the pipeline took its
-routing snapshot with port j up. Each of the three slots keeps the link-up
-vector sampled at the parse, cleared when the slot is decided, and the output
-stage names the one port it still enqueues to. A header not yet parsed has
-taken no snapshot, and when it is parsed it sees the current link state. The
-occupancy costs 15 flops and about 75 cells per ingress.
+Each ingress port reports ``o_busy`` while its beat stage holds a beat, a TLP
+is open, a slot holds a TLP between parse and decision, or its output stage
+has work left. A header waiting for the shared decoder is in the beat stage,
+so it keeps ``o_busy`` high. ``o_route_up[j]`` is high while some TLP in the
+pipeline took its routing snapshot with port j up. Each of the three slots
+keeps the link-up vector sampled at the parse, cleared when the slot is
+decided, and the output stage names the one port it still enqueues to. A
+header waiting in the beat stage, for a slot or for the decoder, sampled the
+link state of the other ports with its beat, and that vector is included. The
+occupancy costs 15 flops and about 75 cells per port.
 
 8.4 Error Reporting
 -------------------
@@ -1134,10 +1286,11 @@ in the following table.
 =============== ======= ======== =================================================
 Unit            Budget  Measured Largest parts
 =============== ======= ======== =================================================
-``csw_ingress`` 10,000  29,190   Window comparator sets, about 420 cells per
-                                 reachable bridge and four per port (about 8,600);
-                                 write-buffer lanes sized for one-beat TLPs in
-                                 every cycle; pipeline occupancy for the flush
+``csw_ingress`` 10,000  25,767   Three decoders (about 8,000), with one
+                                 window comparator set of about 420 cells per
+                                 reachable bridge, four on port 0 and five on each
+                                 pair; write-buffer lanes sized by cycle (3,328
+                                 flops); slot tables; pipeline occupancy
 ``csw_store``   10,000  11,217   768 read-data flops, the read and write
                                  multiplexers of four banks, the pair picks
 ``csw_egress``  7,500   11,810   Cell buffers (four 256-bit entries on port 0,
@@ -1156,7 +1309,7 @@ Unit            Budget  Measured Largest parts
 ``csw_svc``     2,500   1,213    Four slot blocks with synchronizers, INTx
                                  wires, message choice (83 in the minimum build)
 Top glue        \-      60       Broadcast and local return decode
-Total           45,000  73,629
+Total           45,000  70,206
 =============== ======= ======== =================================================
 
 The flat figure of ``make synth`` for the default build is 126,569
@@ -1164,9 +1317,12 @@ standard cells with 4 fakeram7_256x256 and 16 fakeram7_256x32 macros, and
 125,963 for the minimum build, whose hot-plug and INTx logic is gone after
 flattening. Both miss the target. The restructure took
 the design from 158,390 cells in the same hierarchical count. The ingress
-misses by the most, because every port compares the windows of four bridges
-at full width in each TLP's decode, and sharing that work among ports would
-change the per-TLP snapshot and the one-TLP-per-cycle intake.
+misses by the most. Its three decoders compare the windows of four or five
+bridges at full width in each TLP's decode, and its cell buffers hold the
+3,328 flops that the registered ready and the link rates need (section 3.1).
+Sharing one decoder per pair of downstream ports took the ingress from 29,190
+to 25,767 cells and from 7,003 to 6,961 flops, because the decoders are
+mostly logic.
 
 Timing is closed in the RTL at 600 MHz. Port inputs arrive with 30% of the
 period as input delay and outputs leave with 30% as output delay, so every
