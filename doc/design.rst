@@ -426,8 +426,11 @@ slots. Section 3.6 lists what each slot holds.
 A Type 1 configuration request for device 0 on a downstream bridge's
 secondary bus is converted to Type 0 in the parse cycle, before its head cell
 is written. Only a UR completion (3 dwords) rewrites the head cell at the
-decision, and the rewrite is granted before the enqueue. The digest needs no
-change in either case, because bit 0 of the Type field is a variant bit. No
+decision, and the rewrite is granted before the enqueue. The macro has no
+write mask, so the rewrite writes the whole cell. The rest of the first beat
+after the completion's three dwords is written as zero, so the held request
+stays stable while the cell buffer changes, and on ports 1 to 4 the second
+half carries whatever the buffer holds, which is never read. The digest needs no change in either case, because bit 0 of the Type field is a variant bit. No
 more cells are stored than the Length field implies, and none for a TLP that
 exceeds the credits available. Further beats are accepted and discarded. A
 header above the ingress bridge's Max_Payload_Size (at most 512 bytes) is

@@ -247,12 +247,21 @@ module csw_ingress_wbuf
   assign sel_append  = (owner_r == OWN_APPEND)
                        || ((owner_r == OWN_NONE) && !i_rw_req && append_req);
 
-  // A UR completion is three dwords, so the rest of the cell is left as it is
+  // The macro has no write mask, so a rewrite writes the whole cell. The rest
+  // of the first beat after a UR completion's three dwords is written as zero,
+  // because the buffer's oldest entry may change while the rewrite waits for
+  // its grant, and a held request keeps its first beat. A second half is
+  // never read past a three-dword completion.
   assign o_wr_req    = sel_rewrite ? i_rw_req : (sel_append && append_req);
   assign o_wr_pop    = !sel_rewrite;
   assign o_wr_cell   = sel_rewrite ? i_rw_cell : i_pre_cell[0];
-  assign o_wr_data   = {cell_data[CELL_BITS-1:RW_BITS],
-                        sel_rewrite ? i_rw_data : cell_data[RW_BITS-1:0]};
+
+  if (HALVES > 1) begin : g_rw_beat
+    assign o_wr_data = {cell_data[CELL_BITS-1:BEAT_BITS],
+                        sel_rewrite ? BEAT_BITS'(i_rw_data) : cell_data[BEAT_BITS-1:0]};
+  end else begin : g_rw_cell
+    assign o_wr_data = sel_rewrite ? CELL_BITS'(i_rw_data) : cell_data;
+  end
 
   always_comb begin
     if (sel_rewrite) begin

@@ -137,6 +137,7 @@ class IngressEnv:
         self.gnt_rate = 1.0
         self.gnt_wait = 0
         self.waited = 0
+        self.hold_rewrite = False
         self.ready_rate = 1.0
         self.ret_rate = None
         self.writes = []
@@ -257,7 +258,8 @@ class IngressEnv:
             dut.i_rx_valid.value = 0
 
         grant = False
-        if int(dut.o_wr_req.value) and slot:
+        held = self.hold_rewrite and not int(dut.o_wr_pop.value)
+        if int(dut.o_wr_req.value) and slot and not held:
             if self.waited < self.gnt_wait:
                 self.waited += 1
             else:
@@ -522,6 +524,34 @@ async def test_unsupported_read_gets_ur(dut):
     assert int(cpl.completer_id) == expected_cpl_id
     raw = data.to_bytes(32, "little")
     assert raw[6] & 0x0f == 0 and raw[7] == 0 and cpl.lower_address == 0
+
+
+@cocotb.test()
+async def test_ur_rewrite_held_while_beats_arrive(dut):
+    """A UR completion's head rewrite waits for the store while the next TLP's
+    beat enters the empty cell buffer; the request stays stable meanwhile
+    (a_req_held) and both TLPs come out right."""
+    env = IngressEnv(dut)
+    dut = env.dut
+    await env.start()
+    target = 3 if env.port != 3 else 4
+    env.hold_rewrite = True
+    env.send(wire(mrd(0x8800_0000, 1, tag=0x21)))
+    waited = 0
+    while not (int(dut.o_wr_req.value) and not int(dut.o_wr_pop.value)):
+        await FallingEdge(dut.i_clk)
+        waited = env.watchdog(waited, "head rewrite requested")
+    data = wire(mwr(mem_addr(target) + 0x80, 1, tag=0x22))
+    env.send(data)
+    for _ in range(8):
+        await RisingEdge(dut.i_clk)
+    env.hold_rewrite = False
+    await env.idle()
+    env.check()
+    assert [(item["port"], item["cls"]) for item in env.enq] == [(env.port, CPL), (target, P)], env.enq
+    cpl = env.cells[env.enq[0]["desc"]["cell0"]]
+    assert cpl[1]["last"] == 1 and cpl[1]["dw_count"] == 3
+    assert env.chain(env.enq[1]["desc"]["cell0"], len(data) // 4) == data, "stored bytes differ"
 
 
 @cocotb.test()
