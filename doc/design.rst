@@ -1289,7 +1289,7 @@ in the following table.
 =============== ======= ======== =================================================
 Unit            Budget  Measured Largest parts
 =============== ======= ======== =================================================
-``csw_ingress`` 10,000  25,767   Three decoders (about 8,000), with one
+``csw_ingress`` 10,000  26,055   Three decoders (about 8,000), with one
                                  window comparator set of about 420 cells per
                                  reachable bridge, four on port 0 and five on each
                                  pair; write-buffer lanes sized by cycle (3,328
@@ -1312,7 +1312,7 @@ Unit            Budget  Measured Largest parts
 ``csw_svc``     2,500   1,213    Four slot blocks with synchronizers, INTx
                                  wires, message choice (83 in the minimum build)
 Top glue        \-      60       Broadcast and local return decode
-Total           45,000  70,206
+Total           45,000  70,494
 =============== ======= ======== =================================================
 
 The flat figure of ``make synth`` for the default build is 126,569
@@ -1324,7 +1324,7 @@ misses by the most. Its three decoders compare the windows of four or five
 bridges at full width in each TLP's decode, and its cell buffers hold the
 3,328 flops that the registered ready and the link rates need (section 3.1).
 Sharing one decoder per pair of downstream ports took the ingress from 29,190
-to 25,767 cells and from 7,003 to 6,961 flops, because the decoders are
+to 26,055 cells and from 7,003 to 6,961 flops, because the decoders are
 mostly logic.
 
 Timing is closed in the RTL at 600 MHz. Port inputs arrive with 30% of the
