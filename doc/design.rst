@@ -1324,8 +1324,8 @@ misses by the most. Its three decoders compare the windows of four or five
 bridges at full width in each TLP's decode, and its cell buffers hold the
 3,328 flops that the registered ready and the link rates need (section 3.1).
 Sharing one decoder per pair of downstream ports took the ingress from 29,190
-to 26,055 cells and from 7,003 to 6,961 flops, because the decoders are
-mostly logic.
+to 26,055 cells. Its flops changed little (7,003 to 6,961), because the
+decoders are mostly logic.
 
 Timing is closed in the RTL at 600 MHz. Port inputs arrive with 30% of the
 period as input delay and outputs leave with 30% as output delay, so every
