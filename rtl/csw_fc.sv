@@ -92,6 +92,25 @@ module csw_fc
   localparam hdr_table_t  INIT_HDR  = init_hdr_table();
   localparam data_table_t INIT_DATA = init_data_table();
 
+  // ===========================================================================
+  // Store budget
+  // ===========================================================================
+  // Every cell not backing an initial window, the local writer, the
+  // broadcast copies or a writer's preallocation forms the shared pool.
+  localparam int LOCAL_CELLS = 8;
+  localparam int HELD_CELLS  = PREALLOC_UP + (PORTS - 1) * PREALLOC + PREALLOC;
+
+  function automatic int initial_cells();
+    int cells;
+    cells = 0;
+    for (int i = 0; i < LIM_N; i++) begin
+      cells += window_cells(int'(INIT_HDR[i]), int'(INIT_DATA[i]));
+    end
+    return cells;
+  endfunction
+
+  localparam int POOL = NUM_CELLS - initial_cells() - LOCAL_CELLS - REPL_CELLS - HELD_CELLS;
+
   // Growable class k is posted (even k) or completion (odd k) of port 1 + k/2
   function automatic int grow_index(input int k);
     return 3 * (1 + k / 2) + ((k % 2 == 0) ? int'(CLS_P) : int'(CLS_CPL));
@@ -291,6 +310,8 @@ module csw_fc
   logic [GROW_N-1:0]              grow_restart;
   logic [GROW_N-1:0][HCRED_W-1:0] grow_cl_hdr;
   logic [GROW_N-1:0]              grow_ack;
+  logic [GROW_N-1:0]              grow_dirty;
+  logic [LIM_N-1:0]               upd_dirty;
   logic [GROW_N-1:0][HCRED_W-1:0] grow_cr_hdr;
   logic [GROW_N-1:0]              grow_done;
   logic [GROW_N-1:0][STEP_W-1:0]  grow_win_steps;
@@ -307,6 +328,7 @@ module csw_fc
     assign grow_restart[k] = restart_of[I];
     assign grow_cl_hdr[k]  = cl_hdr_r[I / NUM_CLS][I % NUM_CLS];
     assign grow_ack[k]     = upd_ack_flat[I];
+    assign grow_dirty[k]   = upd_dirty[I];
     assign grow_cr_hdr[k]  = cr_hdr_flat[I];
     assign grow_done[k]    = bump[I] && stage_grow_r;
   end
@@ -314,7 +336,8 @@ module csw_fc
   csw_fc_pool #(
     .PORTS     (PORTS),
     .INIT_HDR  (INIT_HDR[3]),
-    .INIT_DATA (INIT_DATA[3])
+    .INIT_DATA (INIT_DATA[3]),
+    .POOL      (POOL)
   ) u_pool (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -322,6 +345,7 @@ module csw_fc
     .i_restart    (grow_restart),
     .i_cl_hdr     (grow_cl_hdr),
     .i_upd_ack    (grow_ack),
+    .i_dirty      (grow_dirty),
     .i_cr_hdr     (grow_cr_hdr),
     .o_grow_valid (grow_valid),
     .o_grow_class (grow_class),
@@ -356,7 +380,8 @@ module csw_fc
       .i_tick    (tick),
       .i_bump    (bump[i]),
       .o_req     (upd_req[i]),
-      .i_ack     (upd_ack_flat[i])
+      .i_ack     (upd_ack_flat[i]),
+      .o_dirty   (upd_dirty[i])
     );
   end
 

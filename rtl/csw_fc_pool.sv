@@ -11,8 +11,9 @@ module csw_fc_pool
   parameter  logic [HCRED_W-1:0]   INIT_HDR  = HCRED_W'(1),
   parameter  logic [DCRED_W-1:0]   INIT_DATA = DCRED_W'(32),
   parameter  int                   CAP       = 160,
-  parameter  int                   POOL      = 203,
-  parameter  int                   PERIOD    = 288,
+  parameter  int                   POOL      = 211,
+  parameter  int                   DEADLINE  = 288,
+  parameter  int                   LOOP_MIN  = 232,
   localparam int                   STEP_W    = 4
 ) (
   input  logic                             i_clk,
@@ -20,9 +21,10 @@ module csw_fc_pool
   input  logic [GROW_N-1:0]                i_link_up,
   input  logic [GROW_N-1:0]                i_restart,
 
-  // Limits, acknowledges and received counts of the growable classes
+  // Limits, acknowledges, pending updates and received counts
   input  logic [GROW_N-1:0][HCRED_W-1:0]   i_cl_hdr,
   input  logic [GROW_N-1:0]                i_upd_ack,
+  input  logic [GROW_N-1:0]                i_dirty,
   input  logic [GROW_N-1:0][HCRED_W-1:0]   i_cr_hdr,
 
   // Growth request, taken by the limit arbiter
@@ -41,16 +43,12 @@ module csw_fc_pool
   // A step is one header and 32 data credits. Every growable class starts
   // from the same floor, and the pool is counted in whole steps at the most
   // cells one step can reserve.
-  localparam int PHASE_W  = $clog2(PERIOD);
-  localparam int STRIDE_W = 4;                                  // 16 cycles between classes
+  localparam int LEFT_W   = $clog2(DEADLINE + 1);
   localparam int SNAP_W   = 6;
-
-  function automatic int resv(input int hdr, input int data);
-    return hdr + (data + ((hdr < data) ? hdr : data)) / 2;
-  endfunction
+  localparam int COUNT_W  = $clog2(GROW_N + 1);
 
   function automatic int resv_at(input int steps);
-    return resv(int'(INIT_HDR) + steps, int'(INIT_DATA) + 32 * steps);
+    return window_cells(int'(INIT_HDR) + steps, int'(INIT_DATA) + 32 * steps);
   endfunction
 
   function automatic int max_steps();
@@ -76,65 +74,100 @@ module csw_fc_pool
   localparam int STEPS      = max_steps();
   localparam int STEP_CELLS = step_cells();
   localparam int POOL_STEPS = POOL / STEP_CELLS;
-  localparam int ROOM_W     = $clog2(POOL_STEPS + 1);
+  localparam int ROOM_W     = $clog2(GROW_N * ((1 << STEP_W) - 1) + 1);
 
-  // ===========================================================================
-  // Evaluation schedule
-  // ===========================================================================
-  // Class k is judged once per period, at phase 16k. The period covers the
-  // link loop, so the partner has had time to spend the limit of the snapshot.
-  logic [PHASE_W-1:0] phase_r;
-  logic               judge;
-  logic [GROW_W-1:0]  judge_class;
-  logic               pass_end;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (phase_r == PHASE_W'(PERIOD - 1))) begin
-      phase_r <= '0;
-    end else begin
-      phase_r <= phase_r + 1'b1;
+  // Equal share of the pool among n stalled classes
+  function automatic logic [GROW_N:0][STEP_W-1:0] share_table();
+    logic [GROW_N:0][STEP_W-1:0] table_v;
+    table_v[0] = STEP_W'(POOL_STEPS);
+    for (int n = 1; n <= GROW_N; n++) begin
+      table_v[n] = STEP_W'(POOL_STEPS / n);
     end
-  end
+    return table_v;
+  endfunction
 
-  assign judge_class = GROW_W'(phase_r >> STRIDE_W);
-  assign judge       = (phase_r[STRIDE_W-1:0] == '0) && ((phase_r >> STRIDE_W) < PHASE_W'(GROW_N));
-  assign pass_end    = judge && (judge_class == GROW_W'(GROW_N - 1));
+  localparam logic [GROW_N:0][STEP_W-1:0] SHARE = share_table();
 
   // ===========================================================================
-  // Snapshot of the acknowledged limit
+  // Snapshots
   // ===========================================================================
-  // After each judgement (or after the growth it granted has reached the
-  // limit) the next acknowledged limit is taken, which the partner will hear.
+  // A snapshot is a limit the partner has been sent: the InitFC value at
+  // link-up or the limit of the next acknowledged UpdateFC after a
+  // judgement. The partner is stalled when its received count reaches the
+  // snapshot within the deadline of 288 cycles, which covers the link loop.
+  // A snapshot that outlives the deadline unspent shows a partner with
+  // credits to spare. A later UpdateFC with a higher limit cuts the deadline
+  // to 232 cycles after it, shorter than any link loop, so the partner cannot
+  // reach the snapshot with credits it was sent after it. A partner that has
+  // received everything of a limit that waits for no UpdateFC is stalled at
+  // once, so a spent window with no return behind it never waits for the
+  // periodic UpdateFC.
   logic [GROW_N-1:0][SNAP_W-1:0]  snap_r;
-  logic [GROW_N-1:0]              armed_r;
+  logic [GROW_N-1:0]              live_r;
+  logic [GROW_N-1:0]              wait_r;
+  logic [GROW_N-1:0]              stall_r;
+  logic [GROW_N-1:0][LEFT_W-1:0]  left_r;
   logic [GROW_N-1:0][STEP_W-1:0]  steps_r;
+  logic [GROW_N-1:0]              spent;
+  logic [GROW_N-1:0]              expire;
+  logic [GROW_N-1:0]              take_snap;
+  logic [GROW_N-1:0]              pick;
+  logic                           judge;
   logic                           grow;
   logic [STEP_W-1:0]              grow_steps;
   logic [STEP_W-1:0]              steps_after;
 
   for (genvar k = 0; k < GROW_N; k++) begin : g_snap
-    logic judged;
+    logic [SNAP_W-1:0] spent_past;
+    logic              spent_snap;
+    logic              spent_all;
 
-    assign judged = judge && (judge_class == GROW_W'(k)) && !armed_r[k];
+    assign spent_past   = SNAP_W'(i_cr_hdr[k]) - snap_r[k];
+    assign spent_snap   = live_r[k] && !spent_past[SNAP_W-1];
+    assign spent_all    = !i_dirty[k] && (i_cr_hdr[k] == i_cl_hdr[k]);
+    assign spent[k]     = i_link_up[k] && !wait_r[k] && (spent_snap || spent_all);
+    assign expire[k]    = live_r[k] && (left_r[k] == '0) && !spent[k];
+    assign take_snap[k] = !live_r[k] && !wait_r[k] && !i_grow_done[k] && i_upd_ack[k];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || !i_link_up[k] || i_restart[k]) begin
         snap_r[k]  <= SNAP_W'(INIT_HDR);
-        armed_r[k] <= 1'b0;
-      end else if (armed_r[k]) begin
-        if (i_upd_ack[k]) begin
+        live_r[k]  <= 1'b1;
+        wait_r[k]  <= 1'b0;
+        stall_r[k] <= 1'b0;
+        left_r[k]  <= LEFT_W'(DEADLINE);
+      end else begin
+        if (judge && pick[k]) begin
+          live_r[k]  <= 1'b0;
+          stall_r[k] <= 1'b1;
+        end else if (expire[k]) begin
+          live_r[k]  <= 1'b0;
+          stall_r[k] <= 1'b0;
+        end else if (take_snap[k]) begin
           snap_r[k]  <= SNAP_W'(i_cl_hdr[k]);
-          armed_r[k] <= 1'b0;
+          live_r[k]  <= 1'b1;
         end
-      end else if ((judged && !grow) || i_grow_done[k]) begin
-        armed_r[k] <= 1'b1;
+
+        if (take_snap[k]) begin
+          left_r[k] <= LEFT_W'(DEADLINE);
+        end else if (live_r[k] && i_upd_ack[k] && i_dirty[k] && (left_r[k] > LEFT_W'(LOOP_MIN))) begin
+          left_r[k] <= LEFT_W'(LOOP_MIN);
+        end else if (live_r[k] && (left_r[k] != '0)) begin
+          left_r[k] <= left_r[k] - 1'b1;
+        end
+
+        if (grow && pick[k]) begin
+          wait_r[k] <= 1'b1;
+        end else if (i_grow_done[k]) begin
+          wait_r[k] <= 1'b0;
+        end
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_restart[k]) begin
         steps_r[k] <= '0;
-      end else if (judged && grow) begin
+      end else if (grow && pick[k]) begin
         steps_r[k] <= steps_after;
       end
     end
@@ -143,29 +176,78 @@ module csw_fc_pool
   assign o_steps = steps_r;
 
   // ===========================================================================
+  // Choice among stalled classes
+  // ===========================================================================
+  // Round robin from a thermometer pointer, one judgement at a time
+  logic [GROW_N-1:0] prio_r;
+  logic [GROW_N-1:0] spent_high;
+  logic [GROW_N-1:0] spent_pick;
+  logic [GROW_W-1:0] pick_class;
+  logic              req_busy;
+
+  assign spent_high = spent & prio_r;
+  assign spent_pick = (spent_high != '0) ? spent_high : spent;
+  assign pick       = spent_pick & ~(spent_pick - 1'b1);
+  assign judge      = (spent != '0) && !req_busy;
+
+  always_comb begin
+    pick_class = '0;
+    for (int k = 0; k < GROW_N; k++) begin
+      if (pick[k]) begin
+        pick_class = pick_class | GROW_W'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prio_r <= '1;
+    end else if (judge) begin
+      prio_r <= ~((pick << 1) - 1'b1);
+    end
+  end
+
+  // ===========================================================================
   // Judgement
   // ===========================================================================
-  // The partner has spent everything of the snapshot when its received count
-  // has reached it. Header credits suffice, because a floor of 32 data credits
-  // per header never runs out of data before headers. A stalled class doubles
-  // its header window, within its cap and the pool.
-  logic [SNAP_W-1:0]  spent_past;
-  logic [STEP_W-1:0]  steps_now;
-  logic               stalled;
-  logic               req_busy;
-  logic [ROOM_W-1:0]  room_r;
-  logic [ROOM_W-1:0]  used_r;
-  logic [STEP_W-1:0]  to_cap;
-  logic [STEP_W-1:0]  double;
+  // A stalled class doubles its header window, within its cap, the pool and
+  // an equal share of the pool among the classes stalled lately. Past that
+  // share it takes one step at a time, and only while no stalled class is
+  // below it, so the pool is used up without one class taking another's part.
+  logic [COUNT_W-1:0] stalled_count;
+  logic [STEP_W-1:0]  share;
+  logic [GROW_N-1:0]  below_share;
+  logic               other_below;
+  logic [ROOM_W-1:0]  steps_sum;
+  logic [ROOM_W-1:0]  room;
   logic [STEP_W-1:0]  room_steps;
+  logic [STEP_W-1:0]  steps_now;
+  logic [STEP_W-1:0]  to_cap;
+  logic [STEP_W-1:0]  to_share;
+  logic [STEP_W-1:0]  double;
 
-  assign spent_past = SNAP_W'(i_cr_hdr[judge_class]) - snap_r[judge_class];
-  assign steps_now  = steps_r[judge_class];
-  assign stalled    = i_link_up[judge_class] && !armed_r[judge_class]
-                   && !spent_past[SNAP_W-1];
-  assign to_cap     = STEP_W'(STEPS) - steps_now;
-  assign double     = steps_now + STEP_W'(INIT_HDR);
-  assign room_steps = STEP_W'(room_r);
+  always_comb begin
+    stalled_count = '0;
+    steps_sum     = '0;
+    for (int k = 0; k < GROW_N; k++) begin
+      stalled_count = stalled_count + COUNT_W'(stall_r[k] || spent[k]);
+      steps_sum     = steps_sum + ROOM_W'(steps_r[k]);
+    end
+  end
+
+  assign share = SHARE[stalled_count];
+
+  for (genvar k = 0; k < GROW_N; k++) begin : g_below
+    assign below_share[k] = (stall_r[k] || spent[k]) && (steps_r[k] < share);
+  end
+
+  assign other_below = (below_share & ~pick) != '0;
+  assign room        = ROOM_W'(POOL_STEPS) - steps_sum;
+  assign room_steps  = (room > ROOM_W'((1 << STEP_W) - 1)) ? '1 : STEP_W'(room);
+  assign steps_now   = steps_r[pick_class];
+  assign to_cap      = STEP_W'(STEPS) - steps_now;
+  assign double      = steps_now + STEP_W'(INIT_HDR);
+  assign to_share    = (steps_now < share) ? share - steps_now : STEP_W'(!other_below);
 
   always_comb begin
     grow_steps = double;
@@ -175,32 +257,13 @@ module csw_fc_pool
     if (room_steps < grow_steps) begin
       grow_steps = room_steps;
     end
+    if (to_share < grow_steps) begin
+      grow_steps = to_share;
+    end
   end
 
   assign steps_after = steps_now + grow_steps;
-  assign grow        = judge && stalled && !req_busy && (grow_steps != '0);
-
-  // ===========================================================================
-  // Pool in use
-  // ===========================================================================
-  // Every pass over the classes sums their steps, and room_r is reloaded at
-  // the end of the pass. Between passes a restart only frees steps, so
-  // room_r stays on the safe side.
-  logic [ROOM_W-1:0] cost;
-  logic [ROOM_W-1:0] used_nxt;
-
-  assign cost     = grow ? ROOM_W'(grow_steps) : '0;
-  assign used_nxt = ((judge_class == '0) ? '0 : used_r) + ROOM_W'(steps_now) + cost;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      used_r <= '0;
-      room_r <= ROOM_W'(POOL_STEPS);
-    end else if (judge) begin
-      used_r <= used_nxt;
-      room_r <= pass_end ? ROOM_W'(POOL_STEPS) - used_nxt : room_r - cost;
-    end
-  end
+  assign grow        = judge && (grow_steps != '0);
 
   // ===========================================================================
   // Growth request
@@ -223,7 +286,7 @@ module csw_fc_pool
 
   always_ff @(posedge i_clk) begin
     if (grow) begin
-      grow_class_r <= judge_class;
+      grow_class_r <= pick_class;
       grow_steps_r <= grow_steps;
     end
   end
@@ -239,31 +302,36 @@ module csw_fc_pool
   // ===========================================================================
 `ifndef SYNTHESIS
   int excess_now;
-  int steps_sum;
 
   always_comb begin
     excess_now = 0;
-    steps_sum  = 0;
     for (int k = 0; k < GROW_N; k++) begin
       excess_now += resv_at(int'(steps_r[k])) - resv_at(0);
-      steps_sum  += int'(steps_r[k]);
     end
   end
 
   a_pool_budget : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     excess_now <= POOL);
   a_room_safe : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    steps_sum + int'(room_r) <= POOL_STEPS);
+    int'(steps_sum) <= POOL_STEPS);
   a_take_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_grow_take |-> grow_valid_r);
   a_grow_one_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grow |-> !grow_valid_r);
   a_restart_no_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grow_valid_r |-> !i_restart[grow_class_r]);
+  a_pick_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    judge |-> $onehot(pick));
 
   for (genvar k = 0; k < GROW_N; k++) begin : g_cap
     a_within_cap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       resv_at(int'(steps_r[k])) <= CAP);
+    // The difference of a live snapshot and the received count never wraps
+    a_snap_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up[k])
+      live_r[k] |-> ((SNAP_W'(i_cr_hdr[k]) - snap_r[k]) < SNAP_W'(1 << (SNAP_W - 1)))
+                 || ((snap_r[k] - SNAP_W'(i_cr_hdr[k])) <= SNAP_W'(STEPS + INIT_HDR)));
+    a_wait_not_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wait_r[k] |-> !live_r[k]);
   end
 `endif
 

@@ -11,7 +11,8 @@ module csw_fc_update #(
   input  logic i_tick,                             // periodic refresh
   input  logic i_bump,                             // limit changes at this edge
   output logic o_req,
-  input  logic i_ack
+  input  logic i_ack,
+  output logic o_dirty                             // limit differs from the last one sent
 );
 
   localparam int GAP_W = $clog2(GAP);
@@ -62,7 +63,8 @@ module csw_fc_update #(
     end
   end
 
-  assign o_req = req_r;
+  assign o_req   = req_r;
+  assign o_dirty = dirty_r;
 
   // ===========================================================================
   // Assertions

@@ -57,6 +57,16 @@ package csw_pkg;
     CLS_CPL = 2'd2
   } fc_cls_e;
 
+  // Cells backing a window of H header and D data credits. The ingress keeps
+  // no cell of a TLP above Max_Payload_Size, so no TLP holds more than
+  // MAX_CELLS, which is the tighter bound for windows of 32 data credits per
+  // header.
+  function automatic int window_cells(input int hdr, input int data);
+    int by_credit;
+    by_credit = hdr + (data + ((hdr < data) ? hdr : data)) / 2;
+    return (by_credit < MAX_CELLS * hdr) ? by_credit : MAX_CELLS * hdr;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // TLP header encodings
   // ---------------------------------------------------------------------------

@@ -19,8 +19,9 @@ HDR_W      = 8
 DATA_W     = 12
 HDR_MOD    = 1 << HDR_W
 DATA_MOD   = 1 << DATA_W
-POOL       = 209
-STEP_CELLS = 18
+POOL       = 211
+STEP_CELLS = 17
+MAX_CELLS  = 17                                 # one TLP of 512 bytes or less
 POOL_STEPS = POOL // STEP_CELLS
 LINK_LOOP  = 240
 INIT       = {0: {P: (29, 464), NP: (4, 2), CPL: (17, 544)}}
@@ -30,7 +31,7 @@ GROWABLE   = [(p, c) for p in range(1, PORTS) for c in (P, CPL)]
 
 
 def reserve(hdr: int, data: int) -> int:
-    return hdr + (data + min(hdr, data)) // 2
+    return min(hdr + (data + min(hdr, data)) // 2, MAX_CELLS * hdr)
 
 
 def cap(port: int) -> int:
@@ -168,10 +169,11 @@ class FcEnv:
                     src, cls, data = queue[0]
                     self._transfer(PORTS + e, queue, src, cls, data)
 
-            # UpdateFC sent with the limits of the acknowledge cycle
+            # UpdateFC sent with the limits of the acknowledge cycle; a link
+            # that falls in that cycle drops it
             requests = int(self.dut.o_upd_req.value)
             for index in range(PORTS * 3):
-                if (self.ack_now >> index) & 1:
+                if (self.ack_now >> index) & 1 and (link >> (index // 3)) & 1:
                     port, cls = divmod(index, 3)
                     self.in_flight.append((self.cycle + self.loop, (port, cls), self.cl(port, cls)))
             self.next_ack = (requests & ~self.ack_now) if self.auto_ack else 0
@@ -799,7 +801,9 @@ async def test_rx_idle_and_restart(dut):
     await env.drain()
     await ReadOnly()
     assert not rx_idle(env, port), "idle with a completion held"
-    assert env.cl(port, P) == (INIT[port][P][0] + 1, INIT[port][P][1] + 1)
+
+    # The posted and completion floors were spent, so each grew one step
+    assert env.cl(port, P) == (INIT[port][P][0] + 2, INIT[port][P][1] + 33)
     assert env.cl(port, NP) == (INIT[port][NP][0] + 1, INIT[port][NP][1] + 1)
 
     # A receipt in the last cycle of the link, then the ingress clears its
@@ -831,7 +835,7 @@ async def test_rx_idle_and_restart(dut):
         assert env.pending() or int(dut.o_egr_ret_ready.value), "idle before the return was added"
     assert rx_idle(env, port), "not idle after every return"
     assert env.cl(port, NP) == (INIT[port][NP][0] + 2, INIT[port][NP][1] + 2)
-    assert env.cl(port, CPL) == (INIT[port][CPL][0] + 1, INIT[port][CPL][1] + 1)
+    assert env.cl(port, CPL) == (INIT[port][CPL][0] + 2, INIT[port][CPL][1] + 33)
 
     # Restart: initial limits, partner credits cleared
     await env.step()
@@ -856,4 +860,120 @@ async def test_rx_idle_and_restart(dut):
     await env.drain()
     await ReadOnly()
     assert rx_idle(env, port)
-    assert env.cl(port, P) == (INIT[port][P][0] + 1, INIT[port][P][1] + 4)
+    assert env.cl(port, P) == (INIT[port][P][0] + 2, INIT[port][P][1] + 36)
+
+
+# -----------------------------------------------------------------------------
+# Spent windows, shared growth and long loops
+# -----------------------------------------------------------------------------
+SPENT_BOUND = 1500                              # cycles, spend to grown UpdateFC
+
+
+async def spend_window(env: FcEnv, port: int, cls: int):
+    """The partner sends one TLP per cycle until it has spent the whole limit."""
+    limit = env.cl(port, cls)[0]
+    while env.cr[port][cls][0] != limit:
+        await env.step()
+        env.cr[port][cls][0] += 1
+        env.cr[port][cls][1] += 32
+        env.drive_cr()
+
+
+@cocotb.test()
+async def test_spent_window_grows(dut):
+    """A partner spends its whole window while its TLPs stay stored, and the
+    limit has not changed since the last acknowledged UpdateFC. An UpdateFC
+    with a grown limit is requested within the bound, at every phase of the
+    deadline, for each growable class in turn."""
+    env = FcEnv(dut)
+    await env.start()
+    env.auto_ack = True
+    dut.i_link_up.value = (1 << PORTS) - 1
+    await settle(env, 4)
+
+    holds = (40, 260, 701, 1111, 1500, 1999, 2417, 3001)
+    distances = []
+    for (port, cls), hold in zip(GROWABLE, holds):
+        # One TLP goes through, so the last UpdateFC carries a changed limit.
+        # It spends the floor, which grows one step first.
+        await env.step()
+        env.cr[port][cls] = [1, 32]
+        env.drive_cr()
+        await env.step()
+        env.ret_egr(0, port, cls, 32)
+        await env.drain()
+        await settle(env, hold)
+        await ReadOnly()
+        assert env.upd_req(port, cls) == 0, "an UpdateFC is still pending before the spend"
+        before = env.cl(port, cls)[0] - INIT[port][cls][0] - env.returned[(port, cls)][0]
+
+        # Spend everything; nothing returns while the TLPs are held
+        await spend_window(env, port, cls)
+        spent_at = env.cycle
+        grown_at = None
+        while env.cycle - spent_at <= SPENT_BOUND:
+            await env.step()
+            await ReadOnly()
+            grown = env.cl(port, cls)[0] - INIT[port][cls][0] - env.returned[(port, cls)][0]
+            if env.upd_req(port, cls) and grown > before:
+                grown_at = env.cycle
+                break
+        assert grown_at is not None, \
+            f"port {port} class {cls}: no grown UpdateFC within {SPENT_BOUND} cycles of the spend"
+        distances.append(grown_at - spent_at)
+
+        # The held TLPs leave, and the grown window stays with the partner
+        await env.step()
+        for _ in range(env.cr[port][cls][0] - env.returned[(port, cls)][0]):
+            env.ret_egr(1, port, cls, 32)
+        await env.drain()
+        await ReadOnly()
+        grown = env.cl(port, cls)[0] - INIT[port][cls][0] - env.returned[(port, cls)][0]
+        assert grown > before and env.cl(port, cls) == expected_limit(env, port, cls, grown), \
+            f"port {port} class {cls}: {env.cl(port, cls)} after {before} steps"
+
+        # The link restarts, which gives the steps back to the pool
+        await env.step()
+        dut.i_link_up.value = ((1 << PORTS) - 1) & ~(1 << port)
+        for c in (P, NP, CPL):
+            env.cr[port][c] = [0, 0]
+            env.heard[(port, c)] = list(INIT[port][c])
+        env.in_flight = [item for item in env.in_flight if item[1][0] != port]
+        await env.restart(port)
+        dut.i_link_up.value = (1 << PORTS) - 1
+        await settle(env, 4)
+    dut._log.info("spend to grown UpdateFC request: %s cycles", distances)
+
+
+@cocotb.test()
+async def test_growth_shared_evenly(dut):
+    """Four posted classes stalled together share the pool evenly: each
+    reaches the same window, and together they take the whole pool."""
+    env = FcEnv(dut)
+    await env.start()
+    env.auto_ack = True
+    env.spenders = {(p, P) for p in range(1, PORTS)}
+    dut.i_link_up.value = (1 << PORTS) - 1
+    await settle(env, 3000)
+    await ReadOnly()
+    grown = {p: steps_of(p, P, env.cl(p, P)[0] - env.returned[(p, P)][0]) for p in range(1, PORTS)}
+    assert sum(grown.values()) == POOL_STEPS, f"steps {grown}, the pool holds {POOL_STEPS}"
+    assert max(grown.values()) - min(grown.values()) <= 1, f"uneven steps {grown}"
+    dut._log.info("posted steps of ports 1 to 4: %s", list(grown.values()))
+
+
+@cocotb.test()
+async def test_growth_with_long_loop(dut):
+    """A link loop of 340 cycles, beyond the former 288-cycle judgement, still
+    grows a spending partner to its cap."""
+    env = FcEnv(dut)
+    await env.start()
+    env.auto_ack = True
+    env.loop = 340
+    env.spenders = {(3, CPL)}
+    dut.i_link_up.value = (1 << PORTS) - 1
+    await settle(env, 2)
+    start = env.cycle
+    done = await run_until_grown(env, 3, CPL, 9, 6000)
+    assert done is not None, f"window reached only {env.cl(3, CPL)} with a 340-cycle loop"
+    dut._log.info("floor to cap with a 340-cycle loop in %d cycles", done - start)
