@@ -555,27 +555,43 @@ port and class, ``G_H`` and ``G_D`` are the header and data credits granted to
 the partner in total: the initial advertisement plus every growth step.
 Returning a departed TLP's credits raises the limit without changing the
 window, because those credits were counted in the window all along. A window
-of H header and D data credits reserves R(H, D) = H + floor((D + min(H, D)) / 2)
-cells, which covers every way a partner can spend them, including the credits
-of TLPs still stored. Stored cells are not added separately.
+of H header and D data credits reserves
+
+   W(H, D) = min(R(H, D), 17 H), with R(H, D) = H + floor((D + min(H, D)) / 2)
+
+cells. R covers every way a partner can spend the credits (design review
+record, DR-08). The second bound holds because the ingress keeps no cell of a
+TLP above Max_Payload_Size (512 bytes), so no stored TLP holds more than 17
+cells, a 4-dword header with 512 bytes of payload and a digest
+(``a_cells_bounded`` in ``csw_ingress``). It is the tighter one for windows of
+32 data credits per header. Stored cells are not added separately. The rule
+is ``window_cells`` in ``csw_pkg``, and ``csw_fc`` derives the pool from it.
 
 The reservation of a class never falls below its floor, and the part above
 the floor is drawn from the shared pool. The budget is listed in the following
 table.
 
-======================================== ========= =========
-Item                                     Credits   Cells
-======================================== ========= =========
-Port 0 posted                            29 / 464  275
-Port 0 completion                        17 / 544  297
-Non-posted, every port                   4 / 2     6 each
-Ports 1 to 4 posted and completion       1 / 32    17 each
-Local writer                                       8
-Replication reserve (broadcast copies)             51
-Preallocated cells, 3 per writer, 9 for port 0    24
-Shared pool                                        203
-Total                                              1024
-======================================== ========= =========
+============================================ ========= ======= =======================================
+Item                                         Credits   Cells   Reason
+============================================ ========= ======= =======================================
+Port 0 posted                                29 / 464  275     First target (R, below 17 H = 493)
+Port 0 completion                            17 / 544  289     Second target (17 H, below R = 297)
+Non-posted, every port                       4 / 2     6 each  12 reads in flight for the second
+                                                               target, 30 in all
+Ports 1 to 4 posted and completion floors    1 / 32    17 each Base specification minimum at a
+                                                               Max_Payload_Size of 512 bytes, 136
+Local writer                                           8       Generated messages in flight
+Replication reserve                                    51      Three extra copies of a 512-byte
+                                                               broadcast
+Preallocated cells                                     24      Three per writer, nine for port 0
+                                                               (copy lookahead)
+Shared pool                                            211     The rest, 12 steps of 17 cells
+Total                                                  1024
+============================================ ========= ======= =======================================
+
+A growth step is one header and 32 data credits, and every growable class
+starts from a floor of 1 / 32, so each step reserves exactly 17 cells. The
+pool therefore holds 12 steps (204 cells), and 7 cells stay unassigned.
 
 Credit returns are serialized. Each of the ten returners (the five ingress
 ports for dropped TLPs and the five egress ports for departed TLPs) holds its
@@ -605,57 +621,6 @@ state of its port's link, because the limits of a port are reloaded only by
 its restart (section 5.1). Returns to the local writer (source 5) are taken
 and dropped. An assertion checks, per port and class, that the credits
 accepted at the handshakes equal the credits added to the limits.
-
-Growth is decided from what the partner can have heard of. After each
-judgement of a class, the limit of its next acknowledged UpdateFC is taken as
-its snapshot (at link-up the snapshot is the InitFC value). Each growable
-class is judged once every 288 cycles, classes 16 cycles apart, which covers
-the 240-cycle link loop and the UpdateFC spacing. The partner is stalled when
-its received header count has reached the snapshot, which means it spent
-everything of a limit it had heard of a whole loop earlier. A partner with
-credits to spare holds some back, and a class whose snapshot still waits for
-its acknowledge is not judged. Header credits suffice for the test, because
-the floors of ports 1 to 4 carry 32 data credits per header, so data never
-runs out before headers. The growth rules are listed in the following table.
-
-========================== ===================================================
-Rule                       Value
-========================== ===================================================
-Growable classes           Posted and completion of ports 1 to 4
-Step                       One header and 32 data credits
-Growth when stalled        Doubles the header window (1, 2, 4, 8, 9 headers)
-Cap                        160 cells, 9 headers and 288 data credits (157
-                           cells)
-Pool                       11 steps, each counted as 18 cells (the most one
-                           step reserves), 198 of the 203 cells
-Release                    Steps return to the pool at the port's restart
-========================== ===================================================
-
-A growth step is taken from the pool when it is decided and reaches the limit
-through the return adder within a few cycles. A step decided before a
-link-down still reaches the limit, and no step is decided while the link is
-down. The pool is recounted once per pass over the classes, so a restart frees
-its steps at the end of that pass.
-Port 0 does not grow. Its windows are sized for the targets, and its cap of
-300 cells would allow at most one posted step. The non-posted class never
-grows. A class that goes idle keeps its credits.
-
-The rate a single downstream port is designed to reach for 512-byte posted
-writes upstream is its link rate, 63 Gb/s including framing. One such write
-is 536 bytes on the wire, 41 cycles at 63 Gb/s. The credit loop seen by the
-partner is about 320 cycles: 41 cycles of reception, 4 cycles to the
-decision, 21 cycles of transmission at 126 Gb/s upstream, 5 cycles for the
-head free and the return, about 10 cycles of UpdateFC spacing on average and
-the 240-cycle link loop. The link rate therefore needs 8 headers, and the cap
-gives 9. From the floor the window reaches the cap in four judgements, about
-1,200 cycles (five link loops). Four ports writing upstream together share the
-floors and the pool, 4 + 11 = 15 headers, against about 17 needed to keep
-the upstream egress at 126 Gb/s with the longer loop of a shared egress, so
-they are designed to reach about 110 Gb/s together. The pool is granted in
-the order the classes stall, not evenly. The rate run of the flow control unit
-tests measured 63.2 Gb/s for one port and 110.0 Gb/s for four (29.4, 29.4,
-36.6 and 14.7 Gb/s), against 24.3 and 104.5 Gb/s when growth was decided from
-the limit the core had reached.
 
 The completion window of port 0 is 17 headers and 544 data credits, two
 completions more than first planned. The loop of a 512-byte completion,
@@ -707,6 +672,145 @@ down, with no return or growth request of the port in flight, and that the
 limits hold their initial values after it. ``csw_top`` checks that
 ``o_rx_idle`` is high at every restart. The counters, the 15 flops of
 received bits and the compares add about 260 cells to the unit.
+
+5.2 Growth
+----------
+
+Growth is decided per class from a snapshot, a limit the partner has been
+sent. At link-up the snapshot is the InitFC value. After each judgement, or
+after the step it granted has reached the limit, the snapshot is the limit of
+the next acknowledged UpdateFC. A class is stalled when one of the following
+holds.
+
+* Its received header count reaches the snapshot within 288 cycles of the
+  acknowledge, which covers the 240-cycle link loop and the reception of one
+  or two TLPs. An acknowledged UpdateFC with a higher limit cuts what is left
+  of the 288 cycles to 232, shorter than any link loop, so the partner cannot
+  reach the snapshot with credits that were sent after it. A snapshot that
+  outlives its deadline unspent shows a partner with credits to spare, and
+  the class is no longer counted as stalled.
+* Its received header count equals its limit and no changed limit waits for
+  an UpdateFC. The partner then holds no credit at all and none is on its
+  way, so the class is stalled at once, whatever its snapshot.
+
+Header credits suffice for both tests, because the floors of ports 1 to 4
+carry 32 data credits per header, so data never runs out before headers. The
+growth rules are listed in the following table.
+
+========================== ===================================================
+Rule                       Value
+========================== ===================================================
+Growable classes           Posted and completion of ports 1 to 4
+Step                       One header and 32 data credits, 17 cells
+Growth when stalled        Doubles the header window (1, 2, 4, 8, 9 headers),
+                           within the cap, the pool and the share
+Share                      12 steps divided by the number of classes stalled
+                           lately (12, 6, 4, 3, 2, 2, 1 and 1 steps for 1 to
+                           8 classes)
+Past the share             One step per judgement, and only while no stalled
+                           class is below the share
+Cap                        160 cells, 9 headers and 288 data credits (153
+                           cells)
+Release                    Steps return to the pool at the port's restart
+========================== ===================================================
+
+Stalled classes are judged one at a time in round robin order, and a new
+judgement waits until the growth request before it has been taken. A step is
+taken from the pool when it is decided and reaches the limit through the
+return adder within a few cycles. A step decided before a link-down still
+reaches the limit, and no step is decided while the link is down.
+Port 0 does not grow. Its windows are sized for the targets, and its cap of
+300 cells would allow at most one posted step. The non-posted class never
+grows. A class that goes idle keeps its credits.
+
+A spent window is grown within a bounded time when the pool, the cap and the
+share allow a step. The cycle the ingress takes the header beat of the TLP
+that spends the last header credit is cycle 0. The steps to the UpdateFC
+request are listed in the following table.
+
+=========== ===================================================================
+Cycle       Step
+=========== ===================================================================
+1 to 3      Header parsed (the shared decoder of a pair may add a cycle), the
+            received count rises
+3 to 107    Judged, after at most seven other stalled classes whose requests
+            are each taken within 13 cycles
+4 to 118    Growth request taken by the return arbiter (at most 11 cycles)
+6 to 120    Limit written, ``o_upd_req`` may rise
+6 to 137    ``o_upd_req`` high, after at most 16 cycles of spacing from the
+            previous acknowledge of the class
+=========== ===================================================================
+
+The bound is therefore 137 cycles to the request, well inside the 1,500
+cycles from the spend to an UpdateFC with a grown limit that the
+specification sets. The flow control unit test ``test_spent_window_grows``
+measured 4 cycles for every growable class, with the limit left standing
+from 40 to 3,001 cycles before the spend. A class whose TLPs cannot leave is
+grown like any other, within its share, because its partner is stalled.
+
+The 288-cycle deadline sets the longest loop that the first rule sees. A
+partner whose TLPs reach the core more than about 280 cycles after the
+acknowledge of a limit it waits for is not found stalled by that rule, and
+grows only when it has spent its whole limit and no return is pending. The
+deadline is not made longer, because a partner that keeps credits in hand
+would then reach a snapshot with credits of a later UpdateFC and grow without
+need. A link loop shorter than 232 cycles can grow a class that is not
+stalled, which costs pool steps but never a credit.
+
+The rate a single downstream port is designed to reach for 512-byte posted
+writes upstream is its link rate, 63 Gb/s including framing. One such write
+is 536 bytes on the wire, 41 cycles at 63 Gb/s. The credit loop seen by the
+partner is about 320 cycles: 41 cycles of reception, 4 cycles to the
+decision, 21 cycles of transmission at 126 Gb/s upstream, 5 cycles for the
+head free and the return, about 10 cycles of UpdateFC spacing on average and
+the 240-cycle link loop. The link rate therefore needs 8 headers, and the cap
+gives 9. Four ports writing upstream together share the floors and the pool,
+4 + 12 = 16 headers (4 each), against about 16 to 17 needed to keep the
+upstream egress at 126 Gb/s with the longer loop of a shared egress.
+
+5.3 Registers
+-------------
+
+Every register array of ``csw_fc`` is listed in the following table with the
+cycle that needs it. The figures are flops of the default build.
+
+================================= ===== ======================================
+Array                             Flops Cycle that needs it
+================================= ===== ======================================
+Advertised limits, 8 + 12 bits    300   Every cycle: the link layer samples
+per class                               ``o_cl_*`` in the acknowledge cycle,
+                                        and the ingress credit check reads
+                                        them in each parse cycle
+Partner consumed counts, 8 + 12   300   The UpdateFC cycle: a partner limit
+bits per class                          is absolute and modular, and the
+                                        consumed count rebases it
+Partner available counts, 8 + 12  300   The egress launch decision, which
+bits per class                          must start from a register
+Infinite flags and link-up        35    The launch decision and each UpdateFC
+UpdateFC state (dirty, request,   90    The acknowledge cycle and the
+4-bit spacing) per class                16-cycle spacing after it
+Refresh counter                   15    The 18,000-cycle UpdateFC
+Return arbiter and stage          42    The transfer cycle after the pick
+                                        (pending flags, pointer) and the adder
+                                        cycle (port, class, header, data)
+Growth state per growable class   176   From a snapshot to its deadline, and
+(6-bit snapshot, live, wait,            from a decided step until it reaches
+stalled, 9-bit deadline, 4-bit          the limit
+steps)
+Growth pointer and request        16    The judgement cycle and the arbiter
+Receive idle (received bits,      50    Each receipt and return until the
+link, 6-bit counters)                   restart of the port
+================================= ===== ======================================
+
+The partner counters take 40 bits per class, 600 flops in all, and none can
+go. The base specification's limits are modular 8-bit and 12-bit counts, so
+each UpdateFC needs the credits consumed to the same width, and the launch
+needs the credits available from a register. Keeping the limit in place of
+either count takes the same bits. Every class of every port needs its own
+count, because any partner can advertise any finite window. The advertised
+limits are read by the link layer and the ingress at any cycle, so they
+cannot move to a RAM.
+
 
 6. Egress
 =========

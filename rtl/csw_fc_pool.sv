@@ -43,7 +43,9 @@ module csw_fc_pool
   // A step is one header and 32 data credits. Every growable class starts
   // from the same floor, and the pool is counted in whole steps at the most
   // cells one step can reserve.
-  localparam int LEFT_W   = $clog2(DEADLINE + 1);
+  localparam int TICK     = 8;                                  // deadline counted in ticks
+  localparam int TICK_W   = $clog2(TICK);
+  localparam int LEFT_W   = $clog2(DEADLINE / TICK + 1);
   localparam int SNAP_W   = 6;
   localparam int COUNT_W  = $clog2(GROW_N + 1);
 
@@ -107,6 +109,20 @@ module csw_fc_pool
   logic [GROW_N-1:0]              wait_r;
   logic [GROW_N-1:0]              stall_r;
   logic [GROW_N-1:0][LEFT_W-1:0]  left_r;
+  logic [TICK_W-1:0]              tick_r;
+  logic                           tick;
+
+  // A deadline ends up to one tick early, 281 to 288 and 225 to 232 cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_r <= '0;
+    end else begin
+      tick_r <= tick_r + 1'b1;
+    end
+  end
+
+  assign tick = (tick_r == '1);
+
   logic [GROW_N-1:0][STEP_W-1:0]  steps_r;
   logic [GROW_N-1:0]              spent;
   logic [GROW_N-1:0]              expire;
@@ -124,7 +140,7 @@ module csw_fc_pool
 
     assign spent_past   = SNAP_W'(i_cr_hdr[k]) - snap_r[k];
     assign spent_snap   = live_r[k] && !spent_past[SNAP_W-1];
-    assign spent_all    = !i_dirty[k] && (i_cr_hdr[k] == i_cl_hdr[k]);
+    assign spent_all    = !i_dirty[k] && (SNAP_W'(i_cr_hdr[k]) == SNAP_W'(i_cl_hdr[k]));
     assign spent[k]     = i_link_up[k] && !wait_r[k] && (spent_snap || spent_all);
     assign expire[k]    = live_r[k] && (left_r[k] == '0) && !spent[k];
     assign take_snap[k] = !live_r[k] && !wait_r[k] && !i_grow_done[k] && i_upd_ack[k];
@@ -135,7 +151,7 @@ module csw_fc_pool
         live_r[k]  <= 1'b1;
         wait_r[k]  <= 1'b0;
         stall_r[k] <= 1'b0;
-        left_r[k]  <= LEFT_W'(DEADLINE);
+        left_r[k]  <= LEFT_W'(DEADLINE / TICK);
       end else begin
         if (judge && pick[k]) begin
           live_r[k]  <= 1'b0;
@@ -149,10 +165,10 @@ module csw_fc_pool
         end
 
         if (take_snap[k]) begin
-          left_r[k] <= LEFT_W'(DEADLINE);
-        end else if (live_r[k] && i_upd_ack[k] && i_dirty[k] && (left_r[k] > LEFT_W'(LOOP_MIN))) begin
-          left_r[k] <= LEFT_W'(LOOP_MIN);
-        end else if (live_r[k] && (left_r[k] != '0)) begin
+          left_r[k] <= LEFT_W'(DEADLINE / TICK);
+        end else if (live_r[k] && i_upd_ack[k] && i_dirty[k] && (left_r[k] > LEFT_W'(LOOP_MIN / TICK))) begin
+          left_r[k] <= LEFT_W'(LOOP_MIN / TICK);
+        end else if (live_r[k] && tick && (left_r[k] != '0)) begin
           left_r[k] <= left_r[k] - 1'b1;
         end
 

@@ -19,6 +19,7 @@ RAMP_CYCLES = 3000                               # growth from the floor
 WINDOW      = 12_000
 ONE_SHARE   = 0.90                               # of one downstream link
 FOUR_SHARE  = 0.85                               # of the upstream link
+FAIR_SHARE  = 0.80                               # of an equal share, every port
 
 
 def gbps(source, start: tuple[int, int], cycles: int) -> float:
@@ -27,7 +28,7 @@ def gbps(source, start: tuple[int, int], cycles: int) -> float:
     return (data + tlps * FRAMING_BYTES) * 8 * CLOCK_HZ / cycles / 1e9
 
 
-async def upstream_writes(dut, env, ports: tuple[int, ...], name: str) -> float:
+async def upstream_writes(dut, env, ports: tuple[int, ...], name: str) -> dict[int, float]:
     """Keep every port's queue full of 512-byte writes to host memory."""
     issued = {port: 0 for port in ports}
 
@@ -60,14 +61,14 @@ async def upstream_writes(dut, env, ports: tuple[int, ...], name: str) -> float:
     await env.drain(limit=40_000)
     detail = " ".join(f"port{port}={rate:.1f}" for port, rate in rates.items())
     dut._log.info(f"RATE {name} gbps={total:.1f} {detail} cycles={cycles}")
-    return total
+    return rates
 
 
 @cocotb.test()
 async def test_one_endpoint_upstream(dut):
     """One endpoint writing upstream approaches its own link rate."""
     env = await raw_bench(dut, watchdog=RAMP_CYCLES + WINDOW + 60_000)
-    rate = await upstream_writes(dut, env, (2,), "one_endpoint_upstream")
+    rate = sum((await upstream_writes(dut, env, (2,), "one_endpoint_upstream")).values())
     limit = ONE_SHARE * DN_RATE * 8 * CLOCK_HZ / 1e9
     env.finish()
     assert rate >= limit, f"one endpoint wrote {rate:.1f} Gb/s upstream, expected {limit:.1f}"
@@ -77,7 +78,10 @@ async def test_one_endpoint_upstream(dut):
 async def test_four_endpoints_upstream(dut):
     """Four endpoints writing upstream share the upstream link."""
     env = await raw_bench(dut, watchdog=RAMP_CYCLES + WINDOW + 60_000)
-    rate = await upstream_writes(dut, env, (1, 2, 3, 4), "four_endpoints_upstream")
+    rates = await upstream_writes(dut, env, (1, 2, 3, 4), "four_endpoints_upstream")
+    rate = sum(rates.values())
     limit = FOUR_SHARE * UP_RATE * 8 * CLOCK_HZ / 1e9
     env.finish()
     assert rate >= limit, f"four endpoints wrote {rate:.1f} Gb/s upstream, expected {limit:.1f}"
+    fair = {port: value * len(rates) / rate for port, value in rates.items()}
+    assert min(fair.values()) >= FAIR_SHARE, f"shares of an equal share {fair}, limit {FAIR_SHARE}"
