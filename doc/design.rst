@@ -685,8 +685,9 @@ holds.
 * Its received header count reaches the snapshot within 288 cycles of the
   acknowledge, which covers the 240-cycle link loop and the reception of one
   or two TLPs. An acknowledged UpdateFC with a higher limit cuts what is left
-  of the 288 cycles to 232, shorter than any link loop, so the partner cannot
-  reach the snapshot with credits that were sent after it. A snapshot that
+  to 232 cycles, shorter than any link loop, so the partner cannot reach the
+  snapshot with credits that were sent after it. Both deadlines are counted
+  in ticks of 8 cycles and may end up to 7 cycles early. A snapshot that
   outlives its deadline unspent shows a partner with credits to spare, and
   the class is no longer counted as stalled.
 * Its received header count equals its limit and no changed limit waits for
@@ -768,6 +769,27 @@ gives 9. Four ports writing upstream together share the floors and the pool,
 4 + 12 = 16 headers (4 each), against about 16 to 17 needed to keep the
 upstream egress at 126 Gb/s with the longer loop of a shared egress.
 
+The measured rates are listed in the following table.
+
+=============================================== ============================= =====================
+Case                                            Measured                      Run (``make test``)
+=============================================== ============================= =====================
+One endpoint writing 512-byte writes upstream   63.0 Gb/s, window 9 / 288     Flow control rate run
+Four endpoints writing together                 109.8 Gb/s, 27.5 Gb/s each    Flow control rate run
+Four endpoints, ``test_dma_write_four_ports``   108.3 Gb/s (87% of the link), Top level
+                                                0.998 to 1.002 of an equal
+                                                share, windows 4 / 128 each
+Spend of a whole window to the grown request    4 cycles, every growable      Flow control unit
+                                                class                         test
+=============================================== ============================= =====================
+
+With four endpoints the upstream egress, not the credits, sets the rate. Each
+port waits for credits about 58% of the time while most of its window sits in
+the store behind the upstream egress, and a build with eight more pool steps
+(6 headers per port) delivered the same 215 TLPs per port in the 20,000
+measured cycles. The four-port case therefore stays below 95% of the upstream
+link until the upstream egress reads faster under the writes of ports 1 to 4.
+
 5.3 Registers
 -------------
 
@@ -793,11 +815,11 @@ Refresh counter                   15    The 18,000-cycle UpdateFC
 Return arbiter and stage          42    The transfer cycle after the pick
                                         (pending flags, pointer) and the adder
                                         cycle (port, class, header, data)
-Growth state per growable class   176   From a snapshot to its deadline, and
+Growth state per growable class   152   From a snapshot to its deadline, and
 (6-bit snapshot, live, wait,            from a decided step until it reaches
-stalled, 9-bit deadline, 4-bit          the limit
-steps)
-Growth pointer and request        16    The judgement cycle and the arbiter
+stalled, 6-bit deadline in ticks,       the limit
+4-bit steps)
+Growth pointer, tick, request     19    The judgement cycle and the arbiter
 Receive idle (received bits,      50    Each receipt and return until the
 link, 6-bit counters)                   restart of the port
 ================================= ===== ======================================
@@ -1250,8 +1272,10 @@ Unit            Budget  Measured Largest parts
                                  for the flush's UR completion
 ``csw_queue``   4,000   6,783    Whole head descriptors (900 flops), posted counts
                                  (660 flops), the stamp stage
-``csw_fc``      3,000   6,330    Partner limits and consumed counts, 40 bits per
-                                 class and port; receive occupancy for the flush
+``csw_fc``      3,000   7,625    Partner limits and consumed counts, 40 bits per
+                                 class and port (section 5.3); growth judged
+                                 for eight classes at once (1,877); receive
+                                 occupancy for the flush
 ``csw_cfg``     5,500   4,611    Five Type 1 headers with the PM, PCI Express and
                                  vendor-specific capabilities, one offset decode
 ``csw_err``     1,500   2,376    Local writer (about 1,000), 18 sticky 16-bit
@@ -1260,7 +1284,7 @@ Unit            Budget  Measured Largest parts
 ``csw_svc``     2,500   1,213    Four slot blocks with synchronizers, INTx
                                  wires, message choice (83 in the minimum build)
 Top glue        \-      60       Broadcast and local return decode
-Total           45,000  73,629
+Total           45,000  74,924
 =============== ======= ======== =================================================
 
 The flat figure of ``make synth`` for the default build is 126,569
