@@ -262,6 +262,7 @@ module csw_fc
   logic [LIM_N-1:0]                           link_of;
   logic [LIM_N-1:0]                           restart_of;
   logic                                       stage_live;
+  logic                                       withhold;
   logic [HCRED_W-1:0]                         sum_hdr;
   logic [DCRED_W-1:0]                         sum_data;
   logic [LIM_N-1:0]                           bump;
@@ -277,7 +278,7 @@ module csw_fc
                         : (stage_cls_r[0] ? cl_data_r[p][1] : cl_data_r[p][0]);
   end
 
-  assign stage_live = stage_valid_r;
+  assign stage_live = stage_valid_r && !withhold;
   assign sum_hdr    = port_hdr[stage_port_r] + HCRED_W'(stage_hdr_r);
   assign sum_data   = port_data[stage_port_r] + DCRED_W'(stage_data_r);
 
@@ -315,11 +316,27 @@ module csw_fc
   logic [GROW_N-1:0][HCRED_W-1:0] grow_cr_hdr;
   logic [GROW_N-1:0]              grow_done;
   logic [GROW_N-1:0][STEP_W-1:0]  grow_win_steps;
+  logic [GROW_N-1:0]              reclaim_want;
+  logic [GROW_N-1:0]              reclaim_take;
   logic [LIM_N-1:0]               upd_ack_flat;
   logic [LIM_N-1:0][HCRED_W-1:0]  cr_hdr_flat;
 
   assign upd_ack_flat = i_upd_ack;
   assign cr_hdr_flat  = i_cr_hdr;
+
+  // A return of a full step to a class that gives steps back is not added
+  always_comb begin
+    reclaim_take = '0;
+    for (int k = 0; k < GROW_N; k++) begin
+      if (stage_valid_r && !stage_grow_r && reclaim_want[k]
+          && (stage_port_r == GROW_PORT[k]) && (stage_cls_r == GROW_CLS[k])
+          && (stage_hdr_r == INC_HDR_W'(1)) && (stage_data_r == INC_W'(32))) begin
+        reclaim_take[k] = 1'b1;
+      end
+    end
+  end
+
+  assign withhold = (reclaim_take != '0);
 
   for (genvar k = 0; k < GROW_N; k++) begin : g_grow
     localparam int I = grow_index(k);
@@ -352,6 +369,8 @@ module csw_fc
     .o_grow_steps (grow_steps),
     .i_grow_take  (take_r[REQ_GROW]),
     .i_grow_done  (grow_done),
+    .o_reclaim    (reclaim_want),
+    .i_reclaim    (reclaim_take),
     .o_steps      (grow_win_steps)
   );
 
@@ -505,6 +524,7 @@ module csw_fc
   end
 
   // Credits accepted at the handshake, against credits added to the limits
+  // or withheld to give a step back
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offered_hdr  <= '0;
@@ -519,7 +539,7 @@ module csw_fc
                                                         + 32'(req_data[r]);
         end
       end
-      if (stage_live && !stage_grow_r) begin
+      if (stage_valid_r && !stage_grow_r) begin
         added_hdr[flat(stage_port_r, stage_cls_r)]  <= added_hdr[flat(stage_port_r, stage_cls_r)]
                                                       + 32'(stage_hdr_r);
         added_data[flat(stage_port_r, stage_cls_r)] <= added_data[flat(stage_port_r, stage_cls_r)]

@@ -34,6 +34,10 @@ module csw_fc_pool
   input  logic                             i_grow_take,
   input  logic [GROW_N-1:0]                i_grow_done,
 
+  // Steps taken back by withholding a return
+  output logic [GROW_N-1:0]                o_reclaim,
+  input  logic [GROW_N-1:0]                i_reclaim,
+
   output logic [GROW_N-1:0][STEP_W-1:0]    o_steps
 );
 
@@ -185,6 +189,8 @@ module csw_fc_pool
         steps_r[k] <= '0;
       end else if (grow && pick[k]) begin
         steps_r[k] <= steps_after;
+      end else if (i_reclaim[k]) begin
+        steps_r[k] <= steps_r[k] - 1'b1;
       end
     end
   end
@@ -282,6 +288,22 @@ module csw_fc_pool
   assign grow        = judge && (grow_steps != '0);
 
   // ===========================================================================
+  // Reclaim
+  // ===========================================================================
+  // With the pool empty and a stalled class below its share, a class above
+  // the share gives back one step for each of its TLPs of 32 data credits
+  // that leaves, because that return is withheld from its limit. Advertised
+  // credits are never taken back, so a class whose credits are not spent
+  // keeps its steps.
+  logic pool_short;
+
+  assign pool_short = (room == '0) && (below_share != '0);
+
+  for (genvar k = 0; k < GROW_N; k++) begin : g_reclaim
+    assign o_reclaim[k] = pool_short && (steps_r[k] > share);
+  end
+
+  // ===========================================================================
   // Growth request
   // ===========================================================================
   logic              grow_valid_r;
@@ -338,6 +360,8 @@ module csw_fc_pool
     grow_valid_r |-> !i_restart[grow_class_r]);
   a_pick_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     judge |-> $onehot(pick));
+  a_reclaim_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0(i_reclaim) && ((i_reclaim & o_reclaim) == i_reclaim));
 
   for (genvar k = 0; k < GROW_N; k++) begin : g_cap
     a_within_cap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -348,6 +372,8 @@ module csw_fc_pool
                  || ((snap_r[k] - SNAP_W'(i_cr_hdr[k])) <= SNAP_W'(STEPS + INIT_HDR)));
     a_wait_not_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wait_r[k] |-> !live_r[k]);
+    a_reclaim_not_grown : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reclaim[k] |-> !(grow && pick[k]) && (steps_r[k] != '0));
   end
 `endif
 

@@ -977,3 +977,26 @@ async def test_growth_with_long_loop(dut):
     done = await run_until_grown(env, 3, CPL, 9, 6000)
     assert done is not None, f"window reached only {env.cl(3, CPL)} with a 340-cycle loop"
     dut._log.info("floor to cap with a 340-cycle loop in %d cycles", done - start)
+
+
+@cocotb.test()
+async def test_reclaim_for_late_classes(dut):
+    """Port 1's posted class grows alone to its cap, then ports 2 to 4 stall
+    too. Port 1 gives steps back through its departing writes until the four
+    classes hold the pool evenly, and every credit is still accounted."""
+    env = FcEnv(dut)
+    await env.start()
+    env.auto_ack = True
+    env.spenders = {(1, P)}
+    dut.i_link_up.value = (1 << PORTS) - 1
+    await settle(env, 2)
+    assert await run_until_grown(env, 1, P, 9, 3000) is not None, f"port 1 reached only {env.cl(1, P)}"
+    env.spenders |= {(p, P) for p in range(2, PORTS)}
+    await settle(env, 5000)
+    await ReadOnly()
+    grown = {p: steps_of(p, P, env.cl(p, P)[0] - env.returned[(p, P)][0]) for p in range(1, PORTS)}
+    windows = {p: (env.cl(p, P)[0] - env.cr[p][P][0] + (env.cr[p][P][0] - env.returned[(p, P)][0])) % HDR_MOD
+               for p in range(1, PORTS)}
+    dut._log.info("posted steps after the late start: %s, windows %s", grown, windows)
+    assert max(windows.values()) - min(windows.values()) <= 1, f"uneven windows {windows}"
+    assert sum(windows.values()) - 4 == POOL_STEPS, f"windows {windows}, the pool holds {POOL_STEPS}"
