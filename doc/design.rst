@@ -710,6 +710,10 @@ Share                      12 steps divided by the number of classes stalled
                            8 classes)
 Past the share             One step per judgement, and only while no stalled
                            class is below the share
+Reclaim                    With the pool empty and a stalled class below the
+                           share, a class above the share gives back one step
+                           for each of its departing TLPs of 32 data credits,
+                           whose return is withheld from the limit
 Cap                        160 cells, 9 headers and 288 data credits (153
                            cells)
 Release                    Steps return to the pool at the port's restart
@@ -719,7 +723,12 @@ Stalled classes are judged one at a time in round robin order, and a new
 judgement waits until the growth request before it has been taken. A step is
 taken from the pool when it is decided and reaches the limit through the
 return adder within a few cycles. A step decided before a link-down still
-reaches the limit, and no step is decided while the link is down.
+reaches the limit, and no step is decided while the link is down. A
+withheld return still counts as returned for the receive idle counter
+(section 5.1), and the return assertion counts it as taken. Reclaim needs the
+class's partner to keep spending, because advertised credits are never taken
+back, so a class whose credits lie unspent (for example completion credits
+grown for reads that have ended) keeps its steps until its port restarts.
 Port 0 does not grow. Its windows are sized for the targets, and its cap of
 300 cells would allow at most one posted step. The non-posted class never
 grows. A class that goes idle keeps its credits.
@@ -1272,10 +1281,10 @@ Unit            Budget  Measured Largest parts
                                  for the flush's UR completion
 ``csw_queue``   4,000   6,783    Whole head descriptors (900 flops), posted counts
                                  (660 flops), the stamp stage
-``csw_fc``      3,000   7,625    Partner limits and consumed counts, 40 bits per
+``csw_fc``      3,000   7,842    Partner limits and consumed counts, 40 bits per
                                  class and port (section 5.3); growth judged
-                                 for eight classes at once (1,877); receive
-                                 occupancy for the flush
+                                 for eight classes at once, share and reclaim
+                                 (2,025); receive occupancy for the flush
 ``csw_cfg``     5,500   4,611    Five Type 1 headers with the PM, PCI Express and
                                  vendor-specific capabilities, one offset decode
 ``csw_err``     1,500   2,376    Local writer (about 1,000), 18 sticky 16-bit
@@ -1284,7 +1293,7 @@ Unit            Budget  Measured Largest parts
 ``csw_svc``     2,500   1,213    Four slot blocks with synchronizers, INTx
                                  wires, message choice (83 in the minimum build)
 Top glue        \-      60       Broadcast and local return decode
-Total           45,000  74,924
+Total           45,000  75,141
 =============== ======= ======== =================================================
 
 The flat figure of ``make synth`` for the default build is 126,569

@@ -28,8 +28,10 @@ def gbps(source, start: tuple[int, int], cycles: int) -> float:
     return (data + tlps * FRAMING_BYTES) * 8 * CLOCK_HZ / cycles / 1e9
 
 
-async def upstream_writes(dut, env, ports: tuple[int, ...], name: str) -> dict[int, float]:
-    """Keep every port's queue full of 512-byte writes to host memory."""
+async def upstream_writes(dut, env, ports: tuple[int, ...], name: str,
+                          first: tuple[int, ...] = ()) -> dict[int, float]:
+    """Keep every port's queue full of 512-byte writes to host memory, after
+    the ports of first have written alone for a ramp."""
     issued = {port: 0 for port in ports}
 
     def top_up():
@@ -42,10 +44,18 @@ async def upstream_writes(dut, env, ports: tuple[int, ...], name: str) -> dict[i
                                          requester(port), tag=count & 0xFF))
                 issued[port] += 1
 
+    writers = ports
+    ports = first or ports
     start_cycle = env.cycle
     while env.cycle - start_cycle < RAMP_CYCLES:
         top_up()
         await env.cycles(1)
+    if first:
+        ports = writers
+        start_cycle = env.cycle
+        while env.cycle - start_cycle < RAMP_CYCLES:
+            top_up()
+            await env.cycles(1)
     marks = {port: (env.ports[port].source.accepted_tlps, env.ports[port].source.accepted_bytes)
              for port in ports}
     window_start = env.cycle
@@ -83,5 +93,17 @@ async def test_four_endpoints_upstream(dut):
     limit = FOUR_SHARE * UP_RATE * 8 * CLOCK_HZ / 1e9
     env.finish()
     assert rate >= limit, f"four endpoints wrote {rate:.1f} Gb/s upstream, expected {limit:.1f}"
+    fair = {port: value * len(rates) / rate for port, value in rates.items()}
+    assert min(fair.values()) >= FAIR_SHARE, f"shares of an equal share {fair}, limit {FAIR_SHARE}"
+
+
+@cocotb.test()
+async def test_four_endpoints_after_one(dut):
+    """Port 1 writes alone until its window reaches the cap, then all four
+    write; the pool is shared again, and every port gets its part."""
+    env = await raw_bench(dut, watchdog=3 * RAMP_CYCLES + WINDOW + 60_000)
+    rates = await upstream_writes(dut, env, (1, 2, 3, 4), "four_endpoints_after_one", first=(1,))
+    rate = sum(rates.values())
+    env.finish()
     fair = {port: value * len(rates) / rate for port, value in rates.items()}
     assert min(fair.values()) >= FAIR_SHARE, f"shares of an equal share {fair}, limit {FAIR_SHARE}"

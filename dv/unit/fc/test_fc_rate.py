@@ -19,7 +19,8 @@ for entry in (str(DV_DIR), str(CASE_DIR)):
 from test_top import (BUILD, SEED, SELECTION, TOPLEVEL, VERILATOR_ARGS, WAIVERS,  # noqa: E402
                       build_dir, file_list, rtl_dir)
 
-NAMES = ("fc_rate", "test_one_endpoint_upstream", "test_four_endpoints_upstream")
+NAMES = ("fc_rate", "test_one_endpoint_upstream", "test_four_endpoints_upstream",
+         "test_four_endpoints_after_one")
 
 
 @pytest.mark.skipif(bool(SELECTION) and not set(SELECTION) & set(NAMES),
