@@ -785,6 +785,7 @@ Case                                            Measured                      Ru
 =============================================== ============================= =====================
 One endpoint writing 512-byte writes upstream   63.0 Gb/s, window 9 / 288     Flow control rate run
 Four endpoints writing together                 109.8 Gb/s, 27.5 Gb/s each    Flow control rate run
+Four endpoints after port 1 alone at its cap    110.2 Gb/s, 27.5 to 27.7 Gb/s Flow control rate run
 Four endpoints, ``test_dma_write_four_ports``   108.3 Gb/s (87% of the link), Top level
                                                 0.998 to 1.002 of an equal
                                                 share, windows 4 / 128 each
