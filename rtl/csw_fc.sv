@@ -92,6 +92,25 @@ module csw_fc
   localparam hdr_table_t  INIT_HDR  = init_hdr_table();
   localparam data_table_t INIT_DATA = init_data_table();
 
+  // ===========================================================================
+  // Store budget
+  // ===========================================================================
+  // Every cell not backing an initial window, the local writer, the
+  // broadcast copies or a writer's preallocation forms the shared pool.
+  localparam int LOCAL_CELLS = 8;
+  localparam int HELD_CELLS  = PREALLOC_UP + (PORTS - 1) * PREALLOC + PREALLOC;
+
+  function automatic int initial_cells();
+    int cells;
+    cells = 0;
+    for (int i = 0; i < LIM_N; i++) begin
+      cells += window_cells(int'(INIT_HDR[i]), int'(INIT_DATA[i]));
+    end
+    return cells;
+  endfunction
+
+  localparam int POOL = NUM_CELLS - initial_cells() - LOCAL_CELLS - REPL_CELLS - HELD_CELLS;
+
   // Growable class k is posted (even k) or completion (odd k) of port 1 + k/2
   function automatic int grow_index(input int k);
     return 3 * (1 + k / 2) + ((k % 2 == 0) ? int'(CLS_P) : int'(CLS_CPL));
@@ -243,6 +262,7 @@ module csw_fc
   logic [LIM_N-1:0]                           link_of;
   logic [LIM_N-1:0]                           restart_of;
   logic                                       stage_live;
+  logic                                       withhold;
   logic [HCRED_W-1:0]                         sum_hdr;
   logic [DCRED_W-1:0]                         sum_data;
   logic [LIM_N-1:0]                           bump;
@@ -258,7 +278,7 @@ module csw_fc
                         : (stage_cls_r[0] ? cl_data_r[p][1] : cl_data_r[p][0]);
   end
 
-  assign stage_live = stage_valid_r;
+  assign stage_live = stage_valid_r && !withhold;
   assign sum_hdr    = port_hdr[stage_port_r] + HCRED_W'(stage_hdr_r);
   assign sum_data   = port_data[stage_port_r] + DCRED_W'(stage_data_r);
 
@@ -291,14 +311,32 @@ module csw_fc
   logic [GROW_N-1:0]              grow_restart;
   logic [GROW_N-1:0][HCRED_W-1:0] grow_cl_hdr;
   logic [GROW_N-1:0]              grow_ack;
+  logic [GROW_N-1:0]              grow_dirty;
+  logic [LIM_N-1:0]               upd_dirty;
   logic [GROW_N-1:0][HCRED_W-1:0] grow_cr_hdr;
   logic [GROW_N-1:0]              grow_done;
   logic [GROW_N-1:0][STEP_W-1:0]  grow_win_steps;
+  logic [GROW_N-1:0]              reclaim_want;
+  logic [GROW_N-1:0]              reclaim_take;
   logic [LIM_N-1:0]               upd_ack_flat;
   logic [LIM_N-1:0][HCRED_W-1:0]  cr_hdr_flat;
 
   assign upd_ack_flat = i_upd_ack;
   assign cr_hdr_flat  = i_cr_hdr;
+
+  // A return of a full step to a class that gives steps back is not added
+  always_comb begin
+    reclaim_take = '0;
+    for (int k = 0; k < GROW_N; k++) begin
+      if (stage_valid_r && !stage_grow_r && reclaim_want[k]
+          && (stage_port_r == GROW_PORT[k]) && (stage_cls_r == GROW_CLS[k])
+          && (stage_hdr_r == INC_HDR_W'(1)) && (stage_data_r == INC_W'(32))) begin
+        reclaim_take[k] = 1'b1;
+      end
+    end
+  end
+
+  assign withhold = (reclaim_take != '0);
 
   for (genvar k = 0; k < GROW_N; k++) begin : g_grow
     localparam int I = grow_index(k);
@@ -307,6 +345,7 @@ module csw_fc
     assign grow_restart[k] = restart_of[I];
     assign grow_cl_hdr[k]  = cl_hdr_r[I / NUM_CLS][I % NUM_CLS];
     assign grow_ack[k]     = upd_ack_flat[I];
+    assign grow_dirty[k]   = upd_dirty[I];
     assign grow_cr_hdr[k]  = cr_hdr_flat[I];
     assign grow_done[k]    = bump[I] && stage_grow_r;
   end
@@ -314,7 +353,8 @@ module csw_fc
   csw_fc_pool #(
     .PORTS     (PORTS),
     .INIT_HDR  (INIT_HDR[3]),
-    .INIT_DATA (INIT_DATA[3])
+    .INIT_DATA (INIT_DATA[3]),
+    .POOL      (POOL)
   ) u_pool (
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
@@ -322,12 +362,15 @@ module csw_fc
     .i_restart    (grow_restart),
     .i_cl_hdr     (grow_cl_hdr),
     .i_upd_ack    (grow_ack),
+    .i_dirty      (grow_dirty),
     .i_cr_hdr     (grow_cr_hdr),
     .o_grow_valid (grow_valid),
     .o_grow_class (grow_class),
     .o_grow_steps (grow_steps),
     .i_grow_take  (take_r[REQ_GROW]),
     .i_grow_done  (grow_done),
+    .o_reclaim    (reclaim_want),
+    .i_reclaim    (reclaim_take),
     .o_steps      (grow_win_steps)
   );
 
@@ -356,7 +399,8 @@ module csw_fc
       .i_tick    (tick),
       .i_bump    (bump[i]),
       .o_req     (upd_req[i]),
-      .i_ack     (upd_ack_flat[i])
+      .i_ack     (upd_ack_flat[i]),
+      .o_dirty   (upd_dirty[i])
     );
   end
 
@@ -480,6 +524,7 @@ module csw_fc
   end
 
   // Credits accepted at the handshake, against credits added to the limits
+  // or withheld to give a step back
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offered_hdr  <= '0;
@@ -494,7 +539,7 @@ module csw_fc
                                                         + 32'(req_data[r]);
         end
       end
-      if (stage_live && !stage_grow_r) begin
+      if (stage_valid_r && !stage_grow_r) begin
         added_hdr[flat(stage_port_r, stage_cls_r)]  <= added_hdr[flat(stage_port_r, stage_cls_r)]
                                                       + 32'(stage_hdr_r);
         added_data[flat(stage_port_r, stage_cls_r)] <= added_data[flat(stage_port_r, stage_cls_r)]

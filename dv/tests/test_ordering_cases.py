@@ -45,7 +45,7 @@ SPREADS         = ((1, 2, 3), (0, 1, 2), (1, 3, 5), (2, 4, 6), (1, 2, 6), (3, 4,
 MIX_COUNTS      = {0: 220, 1: 110, 2: 110, 4: 110}
 MIX_HOLD        = 20_000                         # past the 18,000-cycle UpdateFC of every class
 CELL_BYTES      = 32
-POOL_STEPS      = 11
+POOL_STEPS = 12
 GROWING         = [(port, cls) for port in (1, 2, 3, 4) for cls in (CLS_P, CLS_CPL)]
 
 
