@@ -19,9 +19,10 @@ The units are listed in the following table.
 =============== ========= ======================================================
 Unit            Instances Job
 =============== ========= ======================================================
-``csw_ingress`` 5         Receive pipeline, header parse, malformed checks,
-                          routing, cell writing, broadcast copies (port 0),
-                          decision and enqueue
+``csw_ingress`` 3         Receive pipeline of port 0 or of a pair of ports 1
+                          to 4 with one shared header decoder, malformed
+                          checks, routing, cell writing, broadcast copies
+                          (port 0), decision and enqueue
 ``csw_store``   1         Cell and link RAM banks, free lists, preallocation,
                           bank scheduling, chain discard
 ``csw_queue``   1         Fifteen ordering lists, descriptor RAM, posted stamps
@@ -720,8 +721,8 @@ Dequeue of a posted head                         Waiting heads of its source
                                                  and port eligible in t+1
 ================================================ =============================
 
-The idle path of the budget in section 3 is unchanged: the head is valid in
-cycle 5 and the first egress beat in cycle 9.
+The idle path of the budget in section 3 is unchanged in the queue: the head is valid in
+cycle 5 and the first egress beat in cycle 8.
 
 4.6 Flush Rules
 ---------------

@@ -164,6 +164,10 @@ The core never withholds ``rx_ready`` for more than a bounded time while
 credits are respected: the receive path accepts one beat per cycle, including
 TLPs back to back, whenever the store has cells for the advertised credits.
 The core may lower ``rx_ready`` for a few cycles under bank contention.
+Ports 1 and 2 share one header decoder and one store write slot, and so do
+ports 3 and 4, so the two ports of a pair take at most one TLP per cycle
+together. When both present a header in the same cycle, ``rx_ready`` of one
+of them is low for one cycle.
 
 4. Flow Control
 ===============
@@ -324,7 +328,11 @@ running.
 ----------
 
 Routing uses one configuration snapshot per TLP, taken when its header is
-received. A configuration request received on port 0, read or write, is a
+decoded. That is the cycle after its header beat is transferred, or later
+while the header waits for a slot of the decode pipeline (on port 0 also for
+the configuration barrier or the replication reserve). On ports 1 to 4 it is
+at most one cycle later when the other port of the pair presents a header in
+the same cycle. A configuration request received on port 0, read or write, is a
 barrier on that port: no TLP received on port 0 after it is routed until the
 request has been accepted by the configuration space (a write has then taken
 effect), and TLPs received before it keep the route they were given. TLPs received on
@@ -529,7 +537,7 @@ Target                                                           Measured by
 256-byte posted writes at the upstream's full rate, spread over  make test
 four downstream ports, never stall the upstream for credits in
 50,000 cycles
-Completions for 512-byte reads issued by all four endpoints     make test
+Completions for 512-byte reads issued by all four endpoints       make test
 fill at least 95% of the upstream receive rate
 An idle path takes at most 10 cycles from the last ingress beat  make test
 to the first egress beat

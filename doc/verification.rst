@@ -34,7 +34,7 @@ once, and the credit check confirms that every port's advertised window came
 back whole. The model has its own pure-Python self-checks.
 
 The model also keeps each bridge's error status bits, its malformed and
-unsupported counters and the ERR_ messages due under the reporting enables,
+unsupported counters and the ``ERR_`` messages due under the reporting enables,
 and predicts them in configuration reads and on port 0. An error that meets an
 untransmitted message of the same bridge and severity may or may not make a
 message of its own, because the pending flag is cleared when the local writer
@@ -147,16 +147,16 @@ Module                   Contents
                          answered exactly once. Poisoned writes and completions from
                          each port forwarded unchanged, with Detected Parity Error and,
                          under Parity Error Response, Master Data Parity Error
-``test_err_report``      ERR_COR, ERR_NONFATAL and ERR_FATAL from the detecting bridge
+``test_err_report``      ``ERR_COR``, ``ERR_NONFATAL`` and ``ERR_FATAL`` from the detecting bridge
                          for every event of the error table under every combination of
                          SERR# Enable and the reporting enables that decides the message,
                          on all five bridges, and none when disabled. Message fields,
                          including a moved upstream bus number. Repeated errors in a
                          burst and with port 0 held: one message per pending flag, at
-                         most one per error. ERR_ messages from ports 1 to 4 under all
+                         most one per error. ``ERR_`` messages from ports 1 to 4 under all
                          16 combinations of the Bridge Control and Command SERR#
                          Enables, Received System Error, the same codes with data
-                         forwarded as plain messages, ERR_ messages on port 0
+                         forwarded as plain messages, ``ERR_`` messages on port 0
                          unsupported. Device Status, Status and Secondary Status set,
                          read back and cleared bit by bit by writing ones. Malformed and
                          unsupported counters of every bridge read back and read only,
