@@ -50,6 +50,7 @@ MODULE_COST = {
     "test_intx":    60,
     "test_broadcast": 90,
     "test_pm_msgs": 60,
+    "test_random":  150,
 }
 
 # Small output files and -O1 keep the C++ build parallel and short, because the

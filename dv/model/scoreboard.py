@@ -31,6 +31,7 @@ class Scoreboard:
         self.log = log
         self.seen = [0] * len(model.pending)
         self.errors = []
+        self.passes = {}
 
     def _fail(self, text):
         self.errors.append(text)
@@ -71,11 +72,22 @@ class Scoreboard:
             self._fail(f"port {port}: ordering violated by {expect.describe()}\n"
                        f"  it passed earlier TLPs of the same source:\n  {blockers}")
 
+        self._count_passes(pending, chosen)
         self.model.depart(chosen)
         self.seen[port] += 1
         if self.log is not None:
             self.log.debug(f"scoreboard port {port}: matched {chosen.describe()}")
         return chosen
+
+    def _count_passes(self, pending, chosen):
+        """Count the earlier TLPs of the same source that this one overtook, by class pair."""
+        for other in pending:
+            if other.source == chosen.source and other.seq < chosen.seq:
+                key = (other.cls, chosen.cls)
+                self.passes[key] = self.passes.get(key, 0) + 1
+
+    def pass_counts(self):
+        return dict(self.passes)
 
     @staticmethod
     def _blockers(pending, expect):
