@@ -297,6 +297,30 @@ Module                   Contents
                          Link-down with wires asserted, a link bounce of port 2 in
                          mid-traffic, and the upstream link-down reset with wires and a
                          bridge interrupt asserted
+``test_random``          Constrained-random traffic checked by the model and the
+                         scoreboards. Each case draws its stream from ``SEED`` and its
+                         own name, so a case run alone repeats. Writes, memory and I/O
+                         reads, I/O writes, Type 1 requests (converted, forwarded, above
+                         the subordinate bus) and bridge reads on all five ports, 1 to
+                         512 bytes at random alignment over the memory, prefetchable and
+                         I/O windows and their edges, with 64-bit addresses, Relaxed
+                         Ordering, TC, poisoned and unclaimed requests. Raw completers
+                         split every read on 64- to 512-byte boundaries, so completions
+                         of several reads interleave. Transmit backpressure, receive
+                         pauses and request rates change every 2,000 cycles.
+                         ``test_random_mix`` runs the mix behind partners with random
+                         credits, and ``test_random_mix_malformed`` adds one malformed
+                         write in fifty. ``test_random_starvation`` holds one class of
+                         one port, twice, drawn from all fifteen, for 8,000 cycles after
+                         the partner's last header, and requires that every queued flow
+                         to another port, and every class that may pass the held one,
+                         moves in each quarter. ``test_random_link_down`` drops two
+                         downstream links with updates of random classes held, then
+                         checks the flush counters. ``test_random_window_rewrite``
+                         shrinks, moves or closes four windows of downstream bridges
+                         while writes for them wait on held posted credits, with ports 1
+                         to 4 sending only upstream during each rewrite, and restores
+                         them. Every case ends with every credit window checked
 ======================== ===============================================================
 
 4. Targets
