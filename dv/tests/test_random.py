@@ -37,6 +37,7 @@ QUARTERS        = 4
 EXHAUST_LIMIT   = 12_000
 DRAIN_LIMIT     = 80_000
 STARVED_QUEUE   = 6
+SPENT_QUIET     = 600
 REG_FLUSH_DROP  = 0x110
 REG_FLUSH_UR    = 0x114
 
@@ -556,6 +557,28 @@ async def test_random_mix_malformed(dut):
 # -----------------------------------------------------------------------------
 # Starvation episodes
 # -----------------------------------------------------------------------------
+async def spend(env, hold, port: int, cls: int, what: str):
+    """Wait until the held partner can take no queued TLP of the class.
+
+    That is when its headers are gone, or when its data credits are too few
+    for the TLPs queued, which shows as no launch for two credit loops.
+    """
+    start = env.cycle
+    launched = hold.launched()
+    quiet_since = env.cycle
+    while True:
+        left = hold.available()
+        queued = any(expect.cls == cls for expect in env.model.pending[port])
+        if hold.launched() != launched or not queued:
+            launched = hold.launched()
+            quiet_since = env.cycle
+        if left is not None and (left[0] == 0 or env.cycle - quiet_since > SPENT_QUIET):
+            return left
+        if env.cycle - start > EXHAUST_LIMIT:
+            env.error(f"timeout after {EXHAUST_LIMIT} cycles waiting for {what} to be spent, {left} left")
+        await env.cycles(1)
+
+
 def required_flows(port: int, cls: int):
     flows = [(egress, other) for egress in range(5) for other in range(3) if egress != port]
     return flows + [(port, other) for other in PASSES[cls]]
@@ -573,8 +596,7 @@ async def starve(env, traffic, port: int, cls: int):
     paused = traffic.completers[port] if cls == CLS_NP else None
     if paused is not None:
         paused.pause()
-    await env.wait_until(lambda: hold.available() is not None and hold.available()[0] == 0,
-                         EXHAUST_LIMIT, f"the partner headers of {name} to run out")
+    left = await spend(env, hold, port, cls, f"the partner credits of {name}")
     launched = hold.launched()
     traffic.focus = None
 
@@ -594,7 +616,7 @@ async def starve(env, traffic, port: int, cls: int):
             problems.append(f"quarter {quarter}: " + ", ".join(
                 f"{CLS_NAMES[flow[1]]} to port {flow[0]}" for flow in sorted(stuck)))
     sent = (hold.launched() - launched) % 256
-    if sent:
+    if sent and left[0] == 0:
         problems.append(f"{sent} TLPs of the held class sent")
     queued = sum(1 for expect in model.pending[port] if expect.cls == cls)
     env.log.info(f"starved {name} for {env.cycle - hold.start_cycle} cycles with {queued} queued")
@@ -784,8 +806,7 @@ async def test_random_window_rewrite(dut):
         traffic.starved = (port, CLS_P)
         traffic.focus = port
         traffic.running = True
-        await env.wait_until(lambda: hold.available() is not None and hold.available()[0] == 0,
-                             EXHAUST_LIMIT, f"the posted headers of port {port}'s partner to run out")
+        await spend(env, hold, port, CLS_P, f"the posted credits of port {port}'s partner")
         await run_for(env, traffic, rng.randint(200, 800), shake_every=400)
         queued = [sum(1 for expect in env.model.pending[port] if expect.cls == cls) for cls in range(3)]
         env.log.info(f"bridge {port}: {what} with {queued} queued (P, NP, CPL)")
