@@ -38,6 +38,7 @@ EXHAUST_LIMIT   = 12_000
 DRAIN_LIMIT     = 80_000
 STARVED_QUEUE   = 6
 SPENT_QUIET     = 600
+COMPLETER_BACKLOG = 8
 REG_FLUSH_DROP  = 0x110
 REG_FLUSH_UR    = 0x114
 
@@ -213,6 +214,7 @@ class Traffic:
         self.rewriting = False
         self.starved = None
         self.focus = None
+        self.no_requests_to = None
         self.moved = {}
         self.pump.add(self)
 
@@ -236,6 +238,15 @@ class Traffic:
         queued = sum(1 for expect in self.env.model.pending[egress] if expect.cls == cls)
         waiting = sum(1 for sender in self.senders for data, target in sender.queues[cls] if target == egress)
         return queued + waiting >= STARVED_QUEUE
+
+    def backlog(self, port: int) -> int:
+        """Completions a completer still has to send.
+
+        A downstream port takes one completion per credit loop until its window
+        grows, so reads to it are held back rather than queued for thousands
+        of cycles.
+        """
+        return len(self.senders[port].queues[CLS_CPL]) + len(self.completers[port].due)
 
     def link_fell(self, port: int):
         """The device behind a port that lost its link forgets its work."""
@@ -287,7 +298,7 @@ class Traffic:
     # -------------------------------------------------------------------------
     def _egress(self, port: int) -> int:
         rng = self.rng
-        if port != 0 and self.rewriting:
+        if port != 0 and (self.rewriting or self.starved == (port, CLS_CPL)):
             return 0
         if self.focus is not None and self.focus != port and rng.random() < 0.6:
             return self.focus
@@ -320,6 +331,9 @@ class Traffic:
         attr = 0b010 if rng.random() < 0.15 else 0
         tc = rng.randrange(8) if rng.random() < 0.1 else 0
 
+        # Port 0 keeps its four non-posted credits away from a port whose posted credits are held
+        if port == 0 and egress == self.no_requests_to:
+            pick = 0.3
         if rng.random() < self.malformed:
             self._malformed(port, egress, requester)
             return
@@ -354,6 +368,8 @@ class Traffic:
         if self.starved_full(egress, CLS_NP) or sender.queued(CLS_NP) >= 2:
             return
         if self.starved == (port, CLS_CPL) and self.tags.outstanding(int(requester)) >= 3:
+            return
+        if self.backlog(egress) > COMPLETER_BACKLOG:
             return
         tag = self.tags.take(int(requester), egress)
         if tag is None:
@@ -456,7 +472,13 @@ class Traffic:
                     heads.append(f"{CLS_NAMES[cls]} x{len(queue)} to port {egress} "
                                  f"(quiet {self.quiet(port, egress)}): {summary(data)}")
             core = [None if view is None else view.available() for view in link.core_view]
-            lines.append(f"port {port}: link {link.state}, core credits left {core}, "
+            partner = [None if view is None else view.available() for view in link.partner_view]
+            queued = {}
+            for expect in self.env.model.pending[port]:
+                key = f"{CLS_NAMES[expect.cls]} from {expect.source}"
+                queued[key] = queued.get(key, 0) + 1
+            lines.append(f"port {port}: link {link.state}, core credits left {core}, partner credits left "
+                         f"{partner}, queued for it {queued}, "
                          f"{len(self.completers[port].due)} completions due, "
                          f"{len(self.env.ports[port].source.queue)} on the stream; " + "; ".join(heads))
         return "\n  ".join(lines)
@@ -557,7 +579,7 @@ async def test_random_mix_malformed(dut):
 # -----------------------------------------------------------------------------
 # Starvation episodes
 # -----------------------------------------------------------------------------
-async def spend(env, hold, port: int, cls: int, what: str):
+async def spend(env, traffic, hold, port: int, cls: int, what: str):
     """Wait until the held partner can take no queued TLP of the class.
 
     That is when its headers are gone, or when its data credits are too few
@@ -575,7 +597,8 @@ async def spend(env, hold, port: int, cls: int, what: str):
         if left is not None and (left[0] == 0 or env.cycle - quiet_since > SPENT_QUIET):
             return left
         if env.cycle - start > EXHAUST_LIMIT:
-            env.error(f"timeout after {EXHAUST_LIMIT} cycles waiting for {what} to be spent, {left} left")
+            env.error(f"timeout after {EXHAUST_LIMIT} cycles waiting for {what} to be spent, {left} left, "
+                      f"reads in flight {len(traffic.tags.busy)}:\n  {traffic.report()}")
         await env.cycles(1)
 
 
@@ -596,7 +619,7 @@ async def starve(env, traffic, port: int, cls: int):
     paused = traffic.completers[port] if cls == CLS_NP else None
     if paused is not None:
         paused.pause()
-    left = await spend(env, hold, port, cls, f"the partner credits of {name}")
+    left = await spend(env, traffic, hold, port, cls, f"the partner credits of {name}")
     launched = hold.launched()
     traffic.focus = None
 
@@ -801,12 +824,16 @@ async def test_random_window_rewrite(dut):
         steps += [(port, change, registers) for change in changes]
     rng.shuffle(steps)
     for port, (what, register, value, opened), registers in steps[:4]:
+        traffic.no_requests_to = port
+        await env.wait_until(lambda: not any(expect.source == 0 and expect.cls == CLS_NP
+                                             for expect in env.model.pending[port]),
+                             DRAIN_LIMIT, f"port 0's requests to port {port} to leave")
         hold = CreditHold(env, port, CLS_P)
         hold.start()
         traffic.starved = (port, CLS_P)
         traffic.focus = port
         traffic.running = True
-        await spend(env, hold, port, CLS_P, f"the posted credits of port {port}'s partner")
+        await spend(env, traffic, hold, port, CLS_P, f"the posted credits of port {port}'s partner")
         await run_for(env, traffic, rng.randint(200, 800), shake_every=400)
         queued = [sum(1 for expect in env.model.pending[port] if expect.cls == cls) for cls in range(3)]
         env.log.info(f"bridge {port}: {what} with {queued} queued (P, NP, CPL)")
@@ -816,6 +843,7 @@ async def test_random_window_rewrite(dut):
         hold.release()
         traffic.starved = None
         traffic.focus = None
+        traffic.no_requests_to = None
         await run_for(env, traffic, rng.randint(400, 1_000))
         await rewrite(env, traffic, port, register, registers[register])
         traffic.moved.pop(port, None)
