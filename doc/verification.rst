@@ -312,9 +312,9 @@ Module                   Contents
                          credits, and ``test_random_mix_malformed`` adds one malformed
                          write in fifty. ``test_random_starvation`` holds one class of
                          one port, twice, drawn from all fifteen, for 8,000 cycles after
-                         the partner's last header, and requires that every queued flow
-                         to another port, and every class that may pass the held one,
-                         moves in each quarter. ``test_random_link_down`` drops two
+                         the partner's credits are spent, and requires that every queued
+                         flow to another port, and every class that may pass the held
+                         one, moves in each quarter. ``test_random_link_down`` drops two
                          downstream links with updates of random classes held, then
                          checks the flush counters. ``test_random_window_rewrite``
                          shrinks, moves or closes four windows of downstream bridges

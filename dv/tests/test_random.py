@@ -3,7 +3,6 @@
 # =============================================================================
 
 import heapq
-import os
 import random
 from collections import deque
 
@@ -31,14 +30,14 @@ UNCLAIMED_IO    = (0x6000, 0x6FFF)
 READ_TAGS       = 0x80                           # tags below are tracked reads
 QUIET_AFTER_UP  = 8
 REWRITE_GUARD   = 200
-MIX_CYCLES      = int(os.environ.get("CSW_RANDOM_CYCLES", "12000"))
+MIX_CYCLES      = 12_000
 HOLD_QUARTER    = 2_000
 QUARTERS        = 4
 EXHAUST_LIMIT   = 12_000
 DRAIN_LIMIT     = 80_000
 STARVED_QUEUE   = 6
 SPENT_QUIET     = 600
-COMPLETER_BACKLOG = 8
+BACKLOG_LIMIT   = 8
 REG_FLUSH_DROP  = 0x110
 REG_FLUSH_UR    = 0x114
 
@@ -369,7 +368,7 @@ class Traffic:
             return
         if self.starved == (port, CLS_CPL) and self.tags.outstanding(int(requester)) >= 3:
             return
-        if self.backlog(egress) > COMPLETER_BACKLOG:
+        if egress != 0 and self.backlog(egress) > BACKLOG_LIMIT:
             return
         tag = self.tags.take(int(requester), egress)
         if tag is None:
