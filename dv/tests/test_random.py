@@ -491,7 +491,9 @@ class Traffic:
             return
         for port in range(5):
             agent = self.env.ports[port]
-            if agent.up and self.senders[port].pending() < 4 and self.rng.random() < self.rate[port]:
+            sender = self.senders[port]
+            requests = sender.queued(CLS_P) + sender.queued(CLS_NP)
+            if agent.up and requests < 4 and self.rng.random() < self.rate[port]:
                 self.one(port)
                 self.issued[port] += 1
 
@@ -526,6 +528,9 @@ class Traffic:
                          f"{partner}, queued for it {queued}, "
                          f"{len(self.completers[port].due)} completions due, "
                          f"{len(self.env.ports[port].source.queue)} on the stream; " + "; ".join(heads))
+        busy = ", ".join(f"{requester:#06x}/{tag:#x} to port {target}"
+                         for (requester, tag), target in sorted(self.tags.busy.items()))
+        lines.append(f"reads in flight: {busy or 'none'}")
         return "\n  ".join(lines)
 
     async def wait_quiet(self, limit: int = DRAIN_LIMIT):
