@@ -792,7 +792,9 @@ async def test_random_link_down(dut):
         link = env.ports[port].link
         classes = [cls for cls in range(3) if rng.random() < 0.7] or [CLS_P]
         hold = Hold(env, port, classes)
+        traffic.focus = port
         await run_for(env, traffic, rng.randint(300, 1_500), shake_every=500)
+        traffic.focus = None
         queued = [sum(1 for expect in env.model.pending[port] if expect.cls == cls) for cls in range(3)]
         env.log.info(f"port {port} falls with {queued} queued (P, NP, CPL), updates of "
                      f"{[CLS_NAMES[cls] for cls in classes]} held")
