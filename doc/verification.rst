@@ -315,12 +315,13 @@ Module                   Contents
                          the partner's credits are spent, and requires that every queued
                          flow to another port, and every class that may pass the held
                          one, moves in each quarter. ``test_random_link_down`` drops two
-                         downstream links with updates of random classes held, then
-                         checks the flush counters. ``test_random_window_rewrite``
-                         shrinks, moves or closes four windows of downstream bridges
-                         while writes for them wait on held posted credits, with ports 1
-                         to 4 sending only upstream during each rewrite, and restores
-                         them. Every case ends with every credit window checked
+                         downstream links while traffic aimed at them waits on held
+                         updates of random classes, then checks the flush counters.
+                         ``test_random_window_rewrite`` shrinks, moves or closes four
+                         windows of downstream bridges while writes for them wait on
+                         held posted credits, with ports 1 to 4 sending only upstream
+                         during each rewrite, and restores them. Every case ends with
+                         every credit window checked
 ======================== ===============================================================
 
 4. Targets
