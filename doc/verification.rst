@@ -313,6 +313,31 @@ Module                   Contents
                          5,000 cycles after a 2,000-cycle warm-up. A burst of each
                          pair's whole posted and non-posted windows offered on both
                          ports in the same cycle
+``test_random``          Constrained-random traffic checked by the model and the
+                         scoreboards. Each case draws its stream from ``SEED`` and its
+                         own name, so a case run alone repeats. Writes, memory and I/O
+                         reads, I/O writes, Type 1 requests (converted, forwarded, above
+                         the subordinate bus) and bridge reads on all five ports, 1 to
+                         512 bytes at random alignment over the memory, prefetchable and
+                         I/O windows and their edges, with 64-bit addresses, Relaxed
+                         Ordering, TC, poisoned and unclaimed requests. Raw completers
+                         split every read on 64- to 512-byte boundaries, so completions
+                         of several reads interleave. Transmit backpressure, receive
+                         pauses and request rates change every 2,000 cycles.
+                         ``test_random_mix`` runs the mix behind partners with random
+                         credits, and ``test_random_mix_malformed`` adds one malformed
+                         write in fifty. ``test_random_starvation`` holds one class of
+                         one port, twice, drawn from all fifteen, for 8,000 cycles after
+                         the partner's credits are spent, and requires that every queued
+                         flow to another port, and every class that may pass the held
+                         one, moves in each quarter. ``test_random_link_down`` drops two
+                         downstream links while traffic aimed at them waits on held
+                         updates of random classes, then checks the flush counters.
+                         ``test_random_window_rewrite`` shrinks, moves or closes four
+                         windows of downstream bridges while writes for them wait on
+                         held posted credits, with ports 1 to 4 sending only upstream
+                         during each rewrite, and restores them. Every case ends with
+                         every credit window checked
 ======================== ===============================================================
 
 4. Targets

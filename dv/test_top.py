@@ -52,6 +52,7 @@ MODULE_COST = {
     "test_pm_msgs": 60,
     "test_fc_growth": 60,
     "test_pair_rate": 60,
+    "test_random":  150,
 }
 
 # Small output files and -O1 keep the C++ build parallel and short, because the
