@@ -115,6 +115,7 @@ class LinkModel:
         self.core_view = [None, None, None]
         self.partner_view = [None, None, None]
         self.partner_alloc = [[0, 0] for _ in CLASSES]
+        self.last_sent = {}
         self.core_initial = None
         self.updates = []
         self.next_periodic = 0
@@ -231,7 +232,11 @@ class LinkModel:
             for cls in CLASSES:
                 hdr_init, data_init = self.partner_init[cls]
                 if hdr_init or data_init:
-                    hdr, data = self.partner_alloc[cls]
+                    # Repeat the last value sent: the allocation already counts
+                    # buffers whose update is still on its way round the loop,
+                    # and sending it now would let a later, smaller update
+                    # take the limit backwards.
+                    hdr, data = self.last_sent.get(cls, self.partner_init[cls])
                     self.schedule_pfc(cycle, cls, hdr if hdr_init else 0, data if data_init else 0)
 
         self.link_up_pin.set(int(self.state == UP))
@@ -255,6 +260,7 @@ class LinkModel:
         self.pfc_cls.set(cls)
         self.pfc_hdr.set(hdr % HDR_MOD)
         self.pfc_data.set(data % DATA_MOD)
+        self.last_sent[cls] = (hdr, data)
         self.delivered.append((cls, hdr, data, init))
 
     def _drive_ack(self, cycle: int):
