@@ -15,7 +15,11 @@ reviewed the same way before its design work, and its findings are numbered
 AR-01 to AR-05. The port services were reviewed the same way before their
 design work, from the requirements, the plan and the interface
 specification's port services section, and those findings are numbered PS-01
-to PS-13. The last column names the test or
+to PS-13. The release change (read path without the store's return register,
+shared pair decoders, write buffer sizing, pool and growth) was reviewed once
+before its design work, with findings RB-01 to RB-03, and a second time from
+the requirements, the plan and the design specification while its RTL was
+being written, with findings RV-01 to RV-11. The last column names the test or
 run that covers each finding, or says what is still missing. Severity is
 critical (data loss, hang or a missed target by design), major (a wrong result
 in a reachable case) or minor.
@@ -440,3 +444,137 @@ The findings are listed in the following table.
      - The shared pool is 203 cells, which still holds its 11 growth steps
        (design specification, section 5).
      - Store unit test with the lookahead.
+   * - RB-01
+     - Ports 1 to 4 lost a cell when the upper-half register went and reads
+       were still paced until a cell's first beat entered the output
+       register. Reads granted in three consecutive cycles with transmit
+       ready low in the second and third left the third cell's macro output,
+       valid for one cycle, with no storage.
+     - critical
+     - A cell counts from the cycle after its grant until its skid cell is
+       released (design specification, section 6.3). The assertion
+       ``a_skid_room`` checks that returning data never finds the skid cells
+       full.
+     - Egress unit case ``test_ready_drop_refill`` (ready dropped for 1 to 3
+       cycles at every offset of a refill, both widths); ``a_skid_room`` in
+       every simulation; ``test_pair_link_rate``.
+   * - RB-02
+     - The plan kept one decoder per port, although the pair's one write slot
+       already limits a pair to one TLP per cycle.
+     - minor
+     - Ports 1 and 2, and ports 3 and 4, share one pipelined decoder of one
+       header per cycle (design specification, section 3).
+     - Ingress unit pair case (1.000 TLP per cycle); ``test_pair_burst_ports12``
+       and ``test_pair_burst_ports34`` (1.05 TLP per cycle); every routing
+       test.
+   * - RB-03
+     - A budget of 12,000 flops did not fit the storage that the link rates and
+       the valid/ready rules force.
+     - major
+     - The release budget is 14,000 flops, with the 45,000-cell target
+       unchanged.
+     - ``make size`` prints the flops per unit. The budget is missed (README,
+       section 4).
+   * - RV-01
+     - With a shared decoder a header can be parsed a cycle after its port's
+       link fell. If the receipt were counted only while the link is up, its
+       later return would take the receive counter below zero and the flush
+       of the port would never end.
+     - critical
+     - A waiting header keeps the port's ``o_busy`` high, and ``csw_fc``
+       counts a receipt while the link was up or the ingress busy in the
+       cycle before.
+     - Ingress unit case with the link falling 0 to 3 cycles after a header
+       lost the decoder; ``test_link_down``.
+   * - RV-02
+     - A header waiting for the shared decoder was not covered by
+       ``o_busy``, so a flush UR could pass an earlier posted write of the
+       same port.
+     - major
+     - The waiting header sits in the beat stage, which is part of
+       ``o_busy``, and it keeps the link state sampled with its beat. An
+       assertion checks that no header is pending while ``o_busy`` is low.
+     - As RV-01, with the ordering scoreboard.
+   * - RV-03
+     - One pair's read slot was asked for 94% of its cycles at both links'
+       full rate, because each head free took a cycle of it.
+     - major
+     - Head frees are served on the store's last reader slot beside the
+       discard engine.
+     - ``test_ar03_paired_returns`` and ``test_ar03_paired_returns_with_drops``
+       (RESULT_AR03).
+   * - RV-04
+     - Four ports need about 17 posted headers together, 229 cells above
+       their floors, and the pool held 203.
+     - major
+     - A window reserves min(R(H, D), 17H) cells, because no TLP stores more
+       than 17 cells (assertion ``a_cells_bounded``). The pool is 211 cells,
+       12 steps of 17.
+     - ``test_dma_write_four_ports``; ``test_dr08_odd_credits_store_nearly_full``.
+   * - RV-05
+     - Steps kept until a port restarts made the pool's sharing depend on
+       history. One endpoint writing alone first took most of the pool.
+       Completion steps taken by reads are never spent again. A class grown
+       while its destination is starved holds cells that cannot move.
+     - major
+     - Growth is shared evenly among stalled classes, and a class above its
+       share gives back one step per departing 32-credit TLP while another is
+       short. The completion case is a stated limitation. Growth of a spent
+       class whose destination is starved is kept, because a spent window
+       must grow within a few credit loops.
+     - ``csw_fc`` unit cases ``test_growth_shared_evenly`` and
+       ``test_reclaim_for_late_classes``, and the rate run with one endpoint
+       writing alone first.
+   * - RV-06
+     - No entry of the ingress write buffer can be removed: each covers a
+       cycle between a beat's transfer and its cell's grant, or the
+       registered ready.
+     - major
+     - None in this change. The sizing by cycle is in the design
+       specification, section 3.1. Pooling a pair's lanes is left open.
+     - ``make size``; ingress unit rate cases.
+   * - RV-07
+     - A pair decoder needs the comparator sets of all five bridges, and
+       without a mask by source port a request in its own bridge's window
+       would go back out of its own port.
+     - minor
+     - The parsing port's own bridge is masked.
+     - Ingress unit mixed case (own window answered UR, peer-to-peer within
+       the pair); ``test_routing``.
+   * - RV-08
+     - The interface specification took the snapshot at reception and the
+       design at the parse, which can differ by a cycle on a pair.
+     - minor
+     - The interface specification (section 6.1) gives the decode cycle and
+       its bound.
+     - ``test_random_window_rewrite``.
+   * - RV-09
+     - The interface specification promised one beat per cycle on every
+       port, which a pair cannot take for two streams of one-beat TLPs.
+     - minor
+     - The pair's limit is stated in the interface specification, section
+       3.4.
+     - ``test_pair_burst_ports12`` and ``test_pair_burst_ports34``.
+   * - RV-10
+     - The changes of the plan remove about 1,700 to 2,500 flops, short of the
+       4,900 the budget needs.
+     - major
+     - None. The flops are reported per unit as measured.
+     - ``make size`` (README, section 4).
+   * - RV-11
+     - Egress 0's read slot lost about a fifth of its requests to the writers
+       of ports 1 to 4 when four endpoints wrote upstream, which held the
+       upstream link near 88% whatever the credits.
+     - major
+     - RESULT_RV11_FIX
+     - ``test_dma_write_four_ports`` (RESULT_RV11).
+   * - IR-8
+     - A UR head rewrite waiting for its bank grant wrote buffer data that
+       changed while the request was held, because the cell RAM has no write
+       mask. The dwords past the completion are never read, but the request
+       broke the write handshake. Found by the random traffic test (assertion
+       ``a_req_held``).
+     - minor
+     - The dword after the completion's three dwords is written as zero.
+     - Ingress unit case with the rewrite held while beats arrive;
+       ``test_random_mix``.

@@ -31,7 +31,7 @@ RO_ATTR         = 0b010
 
 # Design specification, sections 4.5 and 6.6, on an idle path
 ENQUEUE_DELAY   = 4                              # last ingress beat to enqueue taken
-LAUNCH_TO_VALID = 4                              # launch to first tx_valid
+LAUNCH_TO_VALID = 3                              # launch to first tx_valid
 
 HOLD_CYCLES     = 600                            # more than two credit loops
 LEAVE_LIMIT     = 2_000
