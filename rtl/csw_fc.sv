@@ -65,6 +65,8 @@ module csw_fc
   localparam int INC_W     = LEN_DCRED_W;
   localparam int REFRESH   = 18000;
   localparam int REFRESH_W = $clog2(REFRESH);
+  localparam int UPD_GAP   = 16;                               // cycles from an acknowledge
+  localparam int TIGHT_GAP = 4;                                // port 0 posted
 
   typedef logic [LIM_N-1:0][HCRED_W-1:0] hdr_table_t;
   typedef logic [LIM_N-1:0][DCRED_W-1:0] data_table_t;
@@ -391,8 +393,16 @@ module csw_fc
     end
   end
 
+  // Port 0's posted window covers its loop at the upstream rate with less
+  // than one TLP to spare, so its UpdateFC follows a return after 4 cycles
+  // rather than 16. Two returns close together would otherwise hold back the
+  // second for up to 19 cycles of that loop.
   for (genvar i = 0; i < LIM_N; i++) begin : g_upd
-    csw_fc_update u_update (
+    localparam int GAP = (i == int'(CLS_P)) ? TIGHT_GAP : UPD_GAP;
+
+    csw_fc_update #(
+      .GAP (GAP)
+    ) u_update (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_link_up (link_of[i]),

@@ -70,6 +70,10 @@ module csw_fc_update #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  if (GAP < 2) begin : g_gap_check
+    $error("csw_fc_update: GAP must be at least 2");
+  end
+
   a_ack_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
     i_ack |-> o_req);
   a_req_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)

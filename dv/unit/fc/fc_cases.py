@@ -24,6 +24,8 @@ STEP_CELLS = 17
 MAX_CELLS  = 17                                 # one TLP of 512 bytes or less
 POOL_STEPS = POOL // STEP_CELLS
 LINK_LOOP  = 240
+SPACING    = 17                                 # acknowledge to the next UpdateFC request
+P0_SPACING = 5                                  # the same for port 0 posted
 INIT       = {0: {P: (29, 464), NP: (4, 2), CPL: (17, 544)}}
 for port in range(1, PORTS):
     INIT[port] = {P: (1, 32), NP: (4, 2), CPL: (1, 32)}
@@ -763,6 +765,35 @@ async def test_first_update_after_link_up(dut):
         assert env.cl(port, cls)[0] == INIT[port][cls][0] + 1
         await acknowledge(env, port, cls)
     dut._log.info("return to UpdateFC request: %d cycles", steady)
+
+
+async def request_after_ack(env: FcEnv, port: int, cls: int) -> int:
+    """A return in the cycle after an acknowledge; cycles from the acknowledge to o_upd_req."""
+    await return_to_request(env, port, cls)
+    await env.step()
+    env.dut.i_upd_ack.value = 1 << (port * 3 + cls)
+    ack_cycle = env.cycle
+    await env.step()
+    await return_to_request(env, port, cls)
+    return env.cycle - ack_cycle
+
+
+@cocotb.test()
+async def test_tight_update_spacing(dut):
+    """Port 0's posted class is requested 5 cycles after its acknowledge, every other class 17."""
+    env = FcEnv(dut)
+    await env.start()
+    dut.i_link_up.value = (1 << PORTS) - 1
+    await settle(env, 4)
+
+    expected = {(0, P): P0_SPACING, (0, CPL): SPACING, (3, NP): SPACING}
+    for (port, cls), spacing in expected.items():
+        distance = await request_after_ack(env, port, cls)
+        assert distance == spacing, \
+            f"port {port} class {cls}: request {distance} cycles after the acknowledge, expected {spacing}"
+        await acknowledge(env, port, cls)
+        await settle(env, 20)
+        dut._log.info("port %d class %d: request %d cycles after the acknowledge", port, cls, distance)
 
 
 # -----------------------------------------------------------------------------
