@@ -862,7 +862,7 @@ Cycle Step
 ===== =====================================================================
 t     Return valid, picked by the arbiter, fields registered
 t+1   ``i_ret_ready`` high, transfer, limit read, added and written back
-t+2   Limit visible on ``o_cl_*``, ``o_upd_req`` may rise (16-cycle spacing)
+t+2   Limit visible on ``o_cl_*``, ``o_upd_req`` may rise after its spacing
 ===== =====================================================================
 
 A returner can therefore transfer at most every second cycle, and a return
@@ -885,8 +885,8 @@ upstream rate.
 
 ``o_upd_req`` for a class rises when its limit differs from the value last
 acknowledged and at least 16 cycles have passed since that class's last
-acknowledge, and every 18,000 cycles regardless. ``o_cl_*`` and ``o_upd_req``
-are driven from registers. Partner limits are taken from ``i_pfc_*``, with
+acknowledge (4 cycles for the posted class of port 0), and every 18,000
+cycles regardless. ``o_cl_*`` and ``o_upd_req`` are driven from registers. Partner limits are taken from ``i_pfc_*``, with
 zero in an InitFC meaning infinite, and the credits consumed are counted from
 ``i_tx_cons_*``. A consumption reported in cycle t is reflected in
 ``o_tx_*_avail`` in cycle t+1. The consumed and available counts of one port
@@ -895,6 +895,50 @@ launches and one class is updated per cycle. An UpdateFC is reduced by the
 consumed count from registers, and a launch of the same class in the same
 cycle is taken off through the consumption subtractor, so no adder follows
 another behind the egress decision.
+
+The posted window of port 0 has the least margin in the switch. A 256-byte
+write with a 4-dword header is 280 bytes on the wire, 10.7 cycles at the
+upstream rate of 26.25 bytes per cycle, so the 29 headers cover 309 cycles of
+the partner's credit loop. With a spacing of 16 cycles the second of two
+returns that arrive close together waited up to 19 cycles for its UpdateFC.
+Writes from port 0 to both ports of one pair at their full link rate end
+together often, and their longest loop reached 313 cycles. The posted class
+of port 0 therefore uses a spacing of 4 cycles, so its request rises 5 cycles
+after an acknowledge at the earliest, against 17 for every other class. The
+window and its reservation are unchanged.
+
+An UpdateFC DLLP is 8 bytes, 0.3 cycles of the upstream link. At the shortest
+spacing it takes at most 6.1% of the transmit direction of port 0, against
+1.8% with 16 cycles. A request also needs a changed limit, so for 256-byte
+writes at the upstream rate there is at most one UpdateFC per write, 2.9% of
+the link. The 6.1% bound is reached only while the root complex sends posted
+TLPs of under 131 bytes back to back. The other classes keep 16 cycles,
+because the growable windows are judged on the timing of their acknowledges
+(section 5.2) and the completion window of port 0 was sized with the longer
+spacing in its measured loop.
+
+A larger posted window was the other choice. One more write (30 / 480) needs
+10 more cells, against the 7 left unassigned, so the completion window of
+port 0 would have to drop to 16 / 512 to free 17 cells, one header above the
+15 that filled only 94.95% of the upstream rate. Thirty headers would also
+cover only 320 cycles, 7 cycles above the longest loop. The shorter spacing
+leaves the loop 10 cycles inside the 309 that 29 headers cover, costs no cell
+and saves two flops. The figures measured by ``make test`` over 30,000
+cycles at seed 1 in ``test_ar03_paired_returns`` (plain) and
+``test_ar03_paired_returns_with_drops`` (every sixteenth write unroutable)
+are listed in the following table, with waits and loops as mean / maximum
+cycles.
+
+============================================ ============ ============
+Figure                                       Spacing 16   Spacing 4
+============================================ ============ ============
+UpdateFC wait after a return, plain          2.6 / 19     3.0 / 7
+Partner's credit loop, plain                 291.6 / 313  293.2 / 299
+UpdateFC wait after a return, with drops     6.4 / 19     2.6 / 7
+Partner's credit loop, with drops            290.5 / 311  286.9 / 298
+Posted credit stall cycles of port 0, plain  14           0
+Posted credit stall cycles, with drops       41           0
+============================================ ============ ============
 
 5.1 Receive Idle and Restart
 ----------------------------
@@ -1073,8 +1117,9 @@ bits per class                          is absolute and modular, and the
 Partner available counts, 8 + 12  300   The egress launch decision, which
 bits per class                          must start from a register
 Infinite flags and link-up        35    The launch decision and each UpdateFC
-UpdateFC state (dirty, request,   90    The acknowledge cycle and the
-4-bit spacing) per class                16-cycle spacing after it
+UpdateFC state (dirty, request,   88    The acknowledge cycle and the
+4-bit spacing, 2-bit for port 0         spacing after it
+posted) per class
 Refresh counter                   15    The 18,000-cycle UpdateFC
 Return arbiter and stage          42    The transfer cycle after the pick
                                         (pending flags, pointer) and the adder
@@ -1629,7 +1674,7 @@ Unit            Budget  Measured Largest parts
 ``csw_queue``   4,000   6,714    1,864 flops: whole head descriptors (900), posted
                                  counts (550), tail cells (150), the stamp stage
                                  and the descriptor read and write registers
-``csw_fc``      3,000   7,842    Partner limits and consumed counts, 40 bits per
+``csw_fc``      3,000   7,830    Partner limits and consumed counts, 40 bits per
                                  class and port (section 5.3); growth judged
                                  for eight classes at once, share and reclaim
                                  (2,025); receive occupancy for the flush
