@@ -180,8 +180,8 @@ specification's field widths (8-bit header, 12-bit data, no scaling). While
 ``link_up`` is low the presented values are the initial advertisement, which
 the link layer sends in InitFC. After link-up a limit only grows, modulo the
 field width. Whenever a limit differs from the value last acknowledged,
-``updfc_req`` for that class rises, at least 16 cycles after that class's
-previous acknowledge, and stays high until the link layer answers with
+``updfc_req`` for that class rises, at least 16 cycles (4 for the posted class
+of port 0) after that class's previous acknowledge, and stays high until the link layer answers with
 ``updfc_ack``. The UpdateFC DLLP
 carries the limits presented in the cycle of the acknowledge. The link layer
 may acknowledge at any time after the request, including the same cycle.
