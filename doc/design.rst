@@ -955,10 +955,11 @@ then. The ingress clears its own received counts while its link is down.
 returned. A counter per port (6 bits, enough for the 50 headers of port 0)
 counts TLPs received and not yet returned. The ingress raises one header
 count per TLP and at most one per cycle, so a change of bit 0 of any class's
-received count is one receipt. The ingress clears its counts at the end of
-the cycle in which ``link_up`` falls, so a change counts only when the link
-was up in the cycle before. This also counts a TLP taken in the last cycle of
-the link. Every return, from an ingress drop or an egress departure, gives
+received count is one receipt. The ingress clears its counts once its link
+is down and ``o_busy`` is low (section 3), so a change counts when the link
+was up or the ingress busy in the cycle before. This also counts a TLP taken
+in the last cycle of the link, and a header of a pair that waited for the
+shared decoder while the link fell. Every return, from an ingress drop or an egress departure, gives
 back one header and lowers the counter when it reaches the adder. A return
 held at a returner, one in the adder stage, and a growth step on its way to
 the port's limits keep ``o_rx_idle`` low.
