@@ -117,6 +117,8 @@ module csw_store
   // Banks a writer takes this cycle, known before any reader pick
   logic [BANKS-1:0][SLOTS-1:0]     bank_wr_req;
   logic [BANKS-1:0]                bank_owed;
+  logic [BANKS-1:0]                bank_wr_owed;
+  logic [BANKS-1:0]                bank_first;
   logic [BANKS-1:0]                bank_busy;
   logic [BANKS-1:0]                bank_rd_owe;
 
@@ -249,12 +251,22 @@ module csw_store
   logic [BANKS-1:0]                bank_free_valid;
   logic [BANKS-1:0][ROW_W-1:0]     bank_free_row;
 
+  // Egress 0 goes ahead of the pair writers on a bank that owes neither
+  // group, never ahead of ingress 0 or the local writer. Both groups' owed
+  // flags keep the alternation under contention, so no wait bound grows.
+  localparam logic [SLOTS-1:0] PAIR_WRITERS = {1'b0, {(SLOTS - 2){1'b1}}, 1'b0};
+
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       for (int s = 0; s < SLOTS; s++) begin
         bank_wr_req[b][s] = wr_req[s] && (wr_cell[s][BANK_W-1:0] == BANK_W'(b));
       end
-      bank_busy[b] = (bank_wr_req[b] != '0) && !bank_owed[b];
+      bank_first[b] = rd_req[0] && (rd_cell[0][BANK_W-1:0] == BANK_W'(b))
+                   && (bank_wr_req[b] & PAIR_WRITERS) != '0
+                   && (bank_wr_req[b] & ~PAIR_WRITERS) == '0
+                   && !bank_owed[b] && !bank_wr_owed[b];
+      bank_busy[b]  = (bank_wr_req[b] != '0)
+                   && (bank_wr_owed[b] || (!bank_owed[b] && !bank_first[b]));
     end
   end
 
@@ -295,8 +307,10 @@ module csw_store
       .i_rd_access   (rd_access),
       .i_rd_free     (rd_free),
       .i_rd_owe      (bank_rd_owe[b]),
+      .i_rd_first    (bank_first[b]),
       .o_rd_gnt      (bank_rd_gnt[b]),
       .o_reader_owed (bank_owed[b]),
+      .o_writer_owed (bank_wr_owed[b]),
       .o_rd_data     (bank_data[b]),
       .o_rd_link     (bank_link[b]),
       .o_free_valid  (bank_free_valid[b]),

@@ -26,8 +26,10 @@ module csw_store_bank
   input  logic [RSLOTS-1:0]                i_rd_access,
   input  logic [RSLOTS-1:0]                i_rd_free,
   input  logic                             i_rd_owe,
+  input  logic                             i_rd_first,
   output logic [RSLOTS-1:0]                o_rd_gnt,
   output logic                             o_reader_owed,
+  output logic                             o_writer_owed,
 
   output logic [CELL_BITS-1:0]             o_rd_data,
   output link_t                            o_rd_link,
@@ -43,18 +45,26 @@ module csw_store_bank
   // Arbitration
   // ===========================================================================
   // Writers go first, because an ingress holds only a few cells ahead of its
-  // store write while every reader has a prefetch buffer. After a writer wins
-  // over a waiting reader the readers take the next cycle, to bound their wait.
+  // store write while every reader has a prefetch buffer. After one group wins
+  // over the other the losers take the next cycle, to bound their wait.
   // A pair member passed over because a writer holds its bank (i_rd_owe) is
   // owed the bank in the same way, as if it had requested and lost.
+  // Reader slot 0 goes ahead of the pair writers when the store raises
+  // i_rd_first, because egress 0 reads at the upstream link rate with no
+  // slack for lost cycles while the pair writers are paced by their credits.
   logic              writer_any;
   logic              reader_any;
   logic [WSEL_W-1:0] writer_sel;
   logic [RSEL_W-1:0] reader_sel;
+  logic [RSLOTS-1:0] reader_req;
   logic              reader_owed_r;
+  logic              writer_owed_r;
+  logic              writer_due;
   logic              reader_turn;
 
-  assign reader_turn = reader_any && (reader_owed_r || !writer_any);
+  assign writer_due  = writer_any && writer_owed_r;
+  assign reader_turn = reader_any && !writer_due && (reader_owed_r || i_rd_first || !writer_any);
+  assign reader_req  = i_rd_first ? RSLOTS'(1) : i_rd_req;
 
   csw_store_arb #(
     .N (WSLOTS)
@@ -67,12 +77,13 @@ module csw_store_bank
     .o_sel     (writer_sel)
   );
 
+  // A first grant moves the reader turn past slot 0 like a normal grant
   csw_store_arb #(
     .N (RSLOTS)
   ) u_reader_arb (
     .i_clk     (i_clk),
     .i_rst_n   (i_rst_n),
-    .i_req     (i_rd_req),
+    .i_req     (reader_req),
     .i_advance (reader_turn),
     .o_valid   (reader_any),
     .o_sel     (reader_sel)
@@ -90,12 +101,15 @@ module csw_store_bank
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reader_owed_r <= 1'b0;
+      writer_owed_r <= 1'b0;
     end else begin
       reader_owed_r <= (reader_any || i_rd_owe) && !reader_turn;
+      writer_owed_r <= writer_any && reader_turn;
     end
   end
 
   assign o_reader_owed = reader_owed_r;
+  assign o_writer_owed = writer_owed_r;
 
   // ===========================================================================
   // Access mux
@@ -156,8 +170,16 @@ module csw_store_bank
     writer_any || reader_any |-> ram_ce || o_free_valid);
   a_reader_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     reader_owed_r && reader_any |-> |o_rd_gnt);
+  a_writer_bounded : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    writer_owed_r && writer_any |-> |o_wr_gnt);
   a_writer_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    writer_any && !reader_owed_r |-> |o_wr_gnt);
+    writer_any && !reader_owed_r && !i_rd_first |-> |o_wr_gnt);
+  a_first_granted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_first |-> i_rd_req[0] && o_rd_gnt[0]);
+  a_first_not_owed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_first |-> !reader_owed_r && !writer_owed_r);
+  a_owed_one_group : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(reader_owed_r && writer_owed_r));
   a_free_no_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_free_valid |-> !ram_we);
   a_owe_lost : assert property (@(posedge i_clk) disable iff (!i_rst_n)
