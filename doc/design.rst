@@ -120,8 +120,9 @@ granted. The preferred member is passed over when a writer takes its bank in
 that cycle and the other member's bank is free of writers. The preferred
 member would have lost the cycle anyway, and its bank owes the readers the
 next cycle as if it had requested, so its bound does not grow. Which banks a
-writer takes is known from the writers' cell numbers and each bank's owed
-flag before any reader is picked, so the grant stays in the request cycle.
+writer takes is known from the writers' cell numbers, egress 0's cell number
+and each bank's two owed flags before any pair member is picked, so the grant
+stays in the request cycle.
 The slot's cell, data and link come from the chosen member through one 2:1
 multiplexer, and every bank has one 4:1 write multiplexer over the four
 writer slots.
@@ -138,25 +139,43 @@ here takes one cycle in ten from each egress reader slot for 256-byte writes,
 which a pair needs at its full link rate (section 6.3).
 
 Writers go first, round robin among the writer slots, because an ingress has
-only a few cells of buffering while a reader has its prefetch buffer. When a
-writer wins over a waiting reader, the reader slots take the bank in the next
-cycle, round robin among themselves, so under full contention the two groups
-alternate. The worst-case wait, counted in cycles from the first cycle of a
-request to its grant (0 when granted at once), follows from three other
-slots of the same kind, each followed by a cycle of the other kind, plus, for a
-pair member, the whole wait of its partner ahead of it. The bounds are listed
-in the following table.
+only a few cells of buffering while a reader has its prefetch buffer. Egress 0
+is the exception: on a bank that only the pair writer slots want, it goes
+ahead of them. Each bank keeps two owed flags. When a writer wins over a
+waiting reader, the reader slots take the bank in the next cycle, round robin
+among themselves, and when a reader wins over a waiting writer, the writer
+slots take the next cycle. Egress 0 goes ahead only on a bank that owes
+neither group, so under full contention the two groups alternate.
+
+Egress 0 must go ahead because it has no slack. It reads 17 cells per 20.4
+cycles for 512-byte writes at 126 Gb/s, 0.83 of its slot, while four
+downstream ports writing upstream take each bank in about one cycle in five.
+With writers first, about one read in five lost a cycle, the slot was asked
+for nearly every cycle, and the upstream link carried about 91% of its rate.
+In that traffic each downstream port carries a quarter of the upstream rate,
+about half of its link, so the cycle its writer waits costs it no rate. Egress
+0 never goes ahead of ingress 0, which needs 0.84 of its own slot at the same
+rate, nor of the local writer. A grant that goes ahead moves the reader round
+robin past egress 0 like any other grant of egress 0.
+
+The worst-case wait, counted in cycles from the first cycle of a request to
+its grant (0 when granted at once), follows from three other slots of the same
+kind, each followed by a cycle of the other kind, plus, for a pair member, the
+whole wait of its partner ahead of it. A grant of egress 0 ahead of the pair
+writers counts as one such cycle of the other kind, because the writers are
+owed the next cycle, and as the turn of egress 0 among the readers, so no
+bound grows. The bounds are listed in the following table.
 
 ========================= ==================== ==================
 Slot member               Worst-case wait      Measured worst
 ========================= ==================== ==================
-Ingress 0                 7 cycles             5
-Ingress 1 to 4            15 cycles            12
+Ingress 0                 7 cycles             7
+Ingress 1 to 4            15 cycles            13
 Local writer              7 cycles             7
 Egress 0                  7 cycles             7
-Egress 1 to 4             15 cycles            14
+Egress 1 to 4             15 cycles            13
 Discard engine            7 cycles             not measured
-Head free                 47 cycles            13
+Head free                 47 cycles            19
 ========================= ==================== ==================
 
 A head free can find the discard engine and the four other head frees
@@ -164,7 +183,10 @@ granted ahead of it, each after its own worst wait, which gives 5 x 8 + 7
 cycles. The measured figures are the largest seen in the store unit tests
 ``test_bank_contention`` and ``test_pair_contention``, in which all six
 writers and five readers run at full rate, and every store unit test checks
-the bounds. A bound is reached only when all slots of one kind meet on one
+the bounds. ``test_egress0_ahead_of_pairs`` has the pair members write chains
+that egress 0 alone reads, and checks that egress 0 is granted whenever only
+pair writers want its bank and no request was refused there in the cycle
+before. A bound is reached only when all slots of one kind meet on one
 bank in consecutive cycles. The allocator spreads each writer's cells over
 the banks (section 2.4), so the mean wait in those tests stays under 3 cycles.
 

@@ -261,7 +261,7 @@ module csw_store
       for (int s = 0; s < SLOTS; s++) begin
         bank_wr_req[b][s] = wr_req[s] && (wr_cell[s][BANK_W-1:0] == BANK_W'(b));
       end
-      bank_first[b] = rd_req[0] && (rd_cell[0][BANK_W-1:0] == BANK_W'(b))
+      bank_first[b] = i_rd_req[0] && (i_rd_cell[0][BANK_W-1:0] == BANK_W'(b))
                    && (bank_wr_req[b] & PAIR_WRITERS) != '0
                    && (bank_wr_req[b] & ~PAIR_WRITERS) == '0
                    && !bank_owed[b] && !bank_wr_owed[b];

@@ -53,6 +53,9 @@ class StoreEnv:
         self.chains_read  = 0
         self.chains_discarded = 0
         self.disc_busy_cycles = 0
+        self.first_rule   = False
+        self.first_checks = 0
+        self.lost_banks   = set()
 
     # Cells a new chain may take: every writer's preallocation stays backed
     def budget_ok(self, n):
@@ -174,6 +177,35 @@ class StoreEnv:
         for s, source in enumerate(self.discarders):
             if (ready >> s) & 1 and disc[s] is not None:
                 source.accepted()
+        if self.first_rule:
+            self.check_first(wr, rd, frees, wr_gnt, rd_gnt, head_gnt)
+
+    # Reader 0 goes ahead of the pair writers on a bank that owes neither
+    # group. A bank owes a group only after one of its requests there was
+    # refused, so the rule is checked where nothing was refused last cycle
+    # and no other reader competes. Discards must be off, because the
+    # discard engine's reads are not seen here.
+    def check_first(self, wr, rd, frees, wr_gnt, rd_gnt, head_gnt):
+        def bank(cell):
+            return cell % self.banks
+
+        wanted = [(bank(x[0]), (wr_gnt >> i) & 1) for i, x in enumerate(wr) if x is not None]
+        wanted += [(bank(x[0]), (rd_gnt >> r) & 1) for r, x in enumerate(rd) if x is not None]
+        wanted += [(bank(x), (head_gnt >> r) & 1) for r, x in enumerate(frees) if x is not None]
+        lost = {b for b, granted in wanted if not granted}
+
+        if rd[0] is not None:
+            target = bank(rd[0][0])
+            pair = [i for i in range(1, self.ports) if wr[i] is not None and bank(wr[i][0]) == target]
+            single = [i for i in (0, self.nw - 1) if wr[i] is not None and bank(wr[i][0]) == target]
+            readers = [r for r in range(1, self.ports) if rd[r] is not None and bank(rd[r][0]) == target]
+            readers += [r for r, x in enumerate(frees) if x is not None and bank(x) == target]
+            if pair and not single and not readers and target not in self.lost_banks:
+                self.first_checks += 1
+                if not rd_gnt & 1:
+                    self.model.fail(f"reader 0 lost bank {target} to pair writers {pair} "
+                                    f"in cycle {self.cycle}")
+        self.lost_banks = lost
 
     # Writer 0's lookahead: entries 0 to 2 are its preallocated cells, and the
     # entries move down by one on each pop, so entry k is popped k pops later
@@ -418,6 +450,25 @@ async def test_pair_contention(dut):
         second = first + 1
         span = [done[i] - start[i] for i in (first, second)]
         assert min(span) >= 0.8 * max(span), f"pair {first}-{second} spans {span}"
+
+
+@cocotb.test()
+async def test_egress0_ahead_of_pairs(dut):
+    """Every pair member writes chains that reader 0 alone reads, as endpoints
+    writing upstream do, and reader 0 goes ahead of the pair writers."""
+    env = StoreEnv(dut)
+    await env.reset()
+    configure(env, chains=60, idle=0.0, stall=0.0, disc=0.0, rewrite=0.0, min_cells=5)
+    env.writers[0].chains = 0
+    env.writers[-1].chains = 0
+    env.reader_of = lambda w: 0
+    env.first_rule = True
+    await env.run(40000)
+    await env.drain()
+    env.check_end()
+    dut._log.info("cycles %d, rule checked in %d cycles; %s",
+                  env.cycle, env.first_checks, env.wait_summary())
+    assert env.first_checks > 0, "reader 0 never met a pair writer on its bank"
 
 
 @cocotb.test()

@@ -28,10 +28,10 @@ BUILDS = {
     "full":  ({"PORTS": 5, "CELLS": 1024, "BANKS": 4},
               "test_first_cycle_and_chain_rate,test_writer_full_rate,test_random_traffic,"
               "test_bank_contention,test_long_discards,test_pair_chain_rate,"
-              "test_pair_contention,test_cut_chains,test_cut_chain_reuse"),
+              "test_pair_contention,test_egress0_ahead_of_pairs,test_cut_chains,test_cut_chain_reuse"),
     "mid":   ({"PORTS": 3, "CELLS": 64, "BANKS": 2},
               "test_first_cycle_and_chain_rate,test_random_traffic,test_pair_chain_rate,"
-              "test_cut_chains,test_cut_chain_reuse"),
+              "test_egress0_ahead_of_pairs,test_cut_chains,test_cut_chain_reuse"),
     "small": ({"PORTS": 2, "CELLS": 4, "BANKS": 2},
               "test_small_store"),
 }
