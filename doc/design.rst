@@ -151,12 +151,17 @@ Egress 0 must go ahead because it has no slack. It reads 17 cells per 20.4
 cycles for 512-byte writes at 126 Gb/s, 0.83 of its slot, while four
 downstream ports writing upstream take each bank in about one cycle in five.
 With writers first, about one read in five lost a cycle, the slot was asked
-for nearly every cycle, and the upstream link carried about 91% of its rate.
-In that traffic each downstream port carries a quarter of the upstream rate,
+for nearly every cycle, and the upstream link carried about 91% of its rate
+in ``test_dma_write_four_ports``. With egress 0 ahead it carries 99.5%. In
+that traffic each downstream port carries a quarter of the upstream rate,
 about half of its link, so the cycle its writer waits costs it no rate. Egress
 0 never goes ahead of ingress 0, which needs 0.84 of its own slot at the same
 rate, nor of the local writer. A grant that goes ahead moves the reader round
-robin past egress 0 like any other grant of egress 0.
+robin past egress 0 like any other grant of egress 0. The rule puts a 2-bit
+bank compare of egress 0's cell in front of the pair picks. That cell can come
+straight from the macro output of the grant before (section 6.2), as the pair
+members' cells can, so the path from the macro to the bank grant grows by the
+compare and two gates.
 
 The worst-case wait, counted in cycles from the first cycle of a request to
 its grant (0 when granted at once), follows from three other slots of the same
@@ -1641,9 +1646,9 @@ Unit            Budget  Measured Largest parts
                                  reachable bridge, four on port 0 and five on each
                                  pair; write-buffer lanes sized by cycle (3,328
                                  flops); slot tables; pipeline occupancy
-``csw_store``   10,000  10,513   The read and write multiplexers of four
+``csw_store``   10,000  10,597   The read and write multiplexers of four
                                  banks, the free-list staging, the pair picks;
-                                 614 flops
+                                 618 flops
 ``csw_egress``  7,500   10,872   Cell buffers (two 256-bit skid cells and the
                                  output register on every port); request header
                                  fields held for the flush's UR completion;
