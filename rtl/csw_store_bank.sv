@@ -77,7 +77,7 @@ module csw_store_bank
     .o_sel     (writer_sel)
   );
 
-  // A first grant moves the reader turn past slot 0 like a normal grant
+  // A grant ahead of the writers moves the reader turn past slot 0
   csw_store_arb #(
     .N (RSLOTS)
   ) u_reader_arb (
