@@ -332,7 +332,8 @@ decoded. That is the cycle after its header beat is transferred, or later
 while the header waits for a slot of the decode pipeline (on port 0 also for
 the configuration barrier or the replication reserve). On ports 1 to 4 it is
 at most one cycle later when the other port of the pair presents a header in
-the same cycle. A configuration request received on port 0, read or write, is a
+the same cycle. The ``link_up`` inputs of the other ports in the snapshot are
+sampled in the cycle the header beat is transferred. A configuration request received on port 0, read or write, is a
 barrier on that port: no TLP received on port 0 after it is routed until the
 request has been accepted by the configuration space (a write has then taken
 effect), and TLPs received before it keep the route they were given. TLPs received on

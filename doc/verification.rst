@@ -52,8 +52,10 @@ link that falls from one cycle before a TLP's header beat to four cycles after
 it may be seen either way. A request is then answered by either UR
 completion, the flush's from the port's bridge or the ingress bridge's, each
 with its own ordering, and the flush counters are checked against the range
-this allows. Tests send nothing to a port in the cycles around its link-up,
-where the same question arises. The model's upstream link-down discards
+this allows. A link that comes up is seen up by a TLP whose header beat is
+transferred in the cycle of the rise or later, as the interface
+specification (section 6.1) gives, and ``test_link_up_header_boundary``
+places a header beat 2, 1 and 0 cycles before a rise. The model's upstream link-down discards
 everything queued, resets
 the bridges except the sticky counters, and ignores each port's received
 TLPs until its link has come up again. A link that comes up while credits of

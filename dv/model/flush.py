@@ -169,7 +169,7 @@ class FlushModel:
         for egress in range(NUM_PORTS):
             state = real[egress]
             for cycle, up in reversed(self.transitions[egress]):
-                if cycle <= header + 1:
+                if cycle <= header:
                     break
                 state = not up
             for cycle, up in self.transitions[egress]:

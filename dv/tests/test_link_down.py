@@ -13,6 +13,7 @@ from model.harness import check_credits
 from model.tlp_fields import CLS_CPL, CLS_NP, CLS_P, decode, summary
 from tb.bench import HOST_BASE, requester
 from tb.env import UP_RATE, Env
+from tb.link import INIT
 from tb.pcie import INTERNAL_BUS, UP_BUS, RawConfig, configure_switch, mem_read, mem_window, mem_write, secondary_bus
 from tb.starve import Pump, tap_tx
 from tb.stream import FRAMING_BYTES
@@ -36,6 +37,8 @@ BACKLOG          = 8
 HELD_CYCLES      = 1000
 LINK_LIMIT       = 20_000
 QUIET_AFTER_UP   = 8
+RISE_DELAY       = 4                             # cycles the rise is held once InitFC is in
+RISE_LEADS       = (2, 1, 0)                     # header beat cycles before link_up rises
 
 
 def bridge_id(port: int) -> PcieId:
@@ -531,6 +534,78 @@ async def test_link_down_starved_returns_at_once(dut):
         env.send(port, mem_write(HOST_BASE + 0x8000, payload(2, 64), requester(port), tag=0x71))
         await env.drain(limit=40_000)
     await recover(env)
+
+
+# -----------------------------------------------------------------------------
+# Header beat at the cycle a link comes up
+# -----------------------------------------------------------------------------
+def rise_after_header(env, port: int, source_port: int, tlp: bytes, lead: int) -> dict:
+    """Let a returning link rise a set number of cycles after a TLP's header beat is offered.
+
+    The link is held at the end of InitFC, where it would rise in its next
+    cycle, and the TLP is offered to an idle source so that its header beat
+    is transferred lead cycles before link_up rises.
+    """
+    link = env.ports[port].link
+    source = env.ports[source_port].source
+    plan = {"rise": None, "header": None, "offer": None}
+    link_drive = link.drive
+    source_drive = source.drive
+
+    def drive_link(cycle, in_reset):
+        ready = link.state == INIT and not link.init_queue and link.core_initial is not None
+        if not ready or (plan["rise"] is not None and cycle >= plan["rise"]):
+            link_drive(cycle, in_reset)
+            return
+        if plan["rise"] is None:
+            plan["rise"] = cycle + RISE_DELAY
+            plan["header"] = plan["rise"] - lead
+
+        # The link model rises once the core's InitFC is in, so that is hidden until then
+        initial = link.core_initial
+        link.core_initial = None
+        link_drive(cycle, in_reset)
+        link.core_initial = initial
+
+    def drive_source(cycle, link_up):
+        if cycle == plan["header"]:
+            plan["offer"] = source.send(tlp)
+        source_drive(cycle, link_up)
+
+    link.drive = drive_link
+    source.drive = drive_source
+    return plan
+
+
+@cocotb.test()
+async def test_link_up_header_boundary(dut):
+    """A write to port 3 whose header beat is transferred 2, 1 and 0 cycles before port 3's link_up rises."""
+    env = await flush_bench(dut, watchdog=200_000)
+    port = 3
+    base = mem_window(port)[0]
+    link = env.ports[port].link
+    source = env.ports[1].source
+    for index, lead in enumerate(RISE_LEADS):
+        tlp = mem_write(base + 0x100 * index, payload(index, 64), requester(1), tag=index)
+        plan = rise_after_header(env, port, 1, tlp, lead)
+        link.drop(1)
+        await wait_for(env, lambda: not link.up, 100, f"port {port} link to fall")
+        await wait_up(env, port)
+        await wait_for(env, lambda: plan["offer"] is not None and plan["offer"].accepted >= 0, 200, "the write")
+        del link.drive
+        del source.drive
+
+        # The case holds only if the header beat met the planned cycle
+        header = env.model.flush.header_cycle[1]
+        env.log.info(f"lead {lead}: header beat in cycle {header}, link_up rose in cycle {link.up_cycle}")
+        assert header == plan["header"] and link.up_cycle == plan["rise"], (
+            f"lead {lead}: header beat in cycle {header} and rise in cycle {link.up_cycle}, "
+            f"planned {plan['header']} and {plan['rise']}")
+        await env.drain(limit=20_000)
+        await env.cycles(400)
+    await check_all_counters(env)
+    env.finish()
+    check_credits(env)
 
 
 # -----------------------------------------------------------------------------
