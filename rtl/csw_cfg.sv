@@ -8,47 +8,47 @@ module csw_cfg
 #(
   parameter bit          HOTPLUG_EN   = 1'b1,
   parameter bit          INTX_EN      = 1'b1,
-  parameter logic [15:0] VENDOR_ID    = 16'h0000,       // assigned by the integrator
+  parameter logic [15:0] VENDOR_ID    = 16'h0000,  // assigned by the integrator
   parameter logic [15:0] UP_DEVICE_ID = 16'h0001,
   parameter logic [15:0] DN_DEVICE_ID = 16'h0002
 ) (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  logic                                   i_sticky_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_sticky_rst_n,
 
   // Requests from ingress 0
-  input  logic                                   i_req_valid,
-  output logic                                   o_req_ready,
-  input  cfg_req_t                               i_req,
+  input  logic     i_req_valid,
+  output logic     o_req_ready,
+  input  cfg_req_t i_req,
 
   // Completions to the local writer
-  output logic                                   o_cpl_valid,
-  input  logic                                   i_cpl_ready,
-  output cpl_gen_t                               o_cpl,
+  output logic     o_cpl_valid,
+  input  logic     i_cpl_ready,
+  output cpl_gen_t o_cpl,
 
-  input  logic [NUM_PORTS-1:0]                   i_link_up,
-  output bridge_cfg_t [NUM_PORTS-1:0]            o_bridge_cfg,
-  output logic [NUM_PORTS-1:0]                   o_hot_reset,
-  output logic                                   o_up_sec_reset,
-  output logic                                   o_ur_evt,
+  input  logic        [NUM_PORTS-1:0] i_link_up,
+  output bridge_cfg_t [NUM_PORTS-1:0] o_bridge_cfg,
+  output logic        [NUM_PORTS-1:0] o_hot_reset,
+  output logic                        o_up_sec_reset,
+  output logic                        o_ur_evt,
 
   // Error controls, status and counters
-  output bridge_err_cfg_t [NUM_PORTS-1:0]        o_err_cfg,
-  input  bridge_err_set_t [NUM_PORTS-1:0]        i_err_set,
-  input  err_cnt_t [NUM_PORTS-1:0]               i_err_cnt,
+  output bridge_err_cfg_t [NUM_PORTS-1:0] o_err_cfg,
+  input  bridge_err_set_t [NUM_PORTS-1:0] i_err_set,
+  input  err_cnt_t        [NUM_PORTS-1:0] i_err_cnt,
 
   // Port services
-  output slot_wr_t                               o_slot_wr,
-  input  logic [NUM_PORTS-1:1][31:0]             i_slot_ctl,
-  output logic [NUM_PORTS-1:1]                   o_int_disable,
-  input  logic [NUM_PORTS-1:1]                   i_int_pending,
-  input  logic [9:0]                             i_captured_power
+  output slot_wr_t                       o_slot_wr,
+  input  logic     [NUM_PORTS-1:1][31:0] i_slot_ctl,
+  output logic     [NUM_PORTS-1:1]       o_int_disable,
+  input  logic     [NUM_PORTS-1:1]       i_int_pending,
+  input  logic     [          9:0]       i_captured_power
 );
 
   // ===========================================================================
   // Request decode
   // ===========================================================================
-  localparam int            BRIDGE_W  = $clog2(NUM_PORTS);
+  localparam int BRIDGE_W = $clog2(NUM_PORTS);
 
   typedef enum logic [1:0] {
     S_IDLE = 2'd0,
@@ -56,29 +56,29 @@ module csw_cfg
     S_CPL  = 2'd2
   } state_e;
 
-  state_e                state_r;
-  logic                  accept;
-  logic                  up_hit;
-  logic                  dn_hit;
-  logic                  ur;
-  cfg_slot_e             slot;
-  logic [NUM_SLOTS-1:0]  slot_sel;
-  logic [BRIDGE_W-1:0]   target;
+  state_e                    state_r;
+  logic                      accept;
+  logic                      up_hit;
+  logic                      dn_hit;
+  logic                      ur;
+  cfg_slot_e                 slot;
+  logic      [NUM_SLOTS-1:0] slot_sel;
+  logic      [ BRIDGE_W-1:0] target;
 
   assign o_req_ready = (state_r == S_IDLE);
   assign accept      = i_req_valid && o_req_ready;
 
-  assign up_hit    = !i_req.type1 && (i_req.func == 3'd0);
-  assign dn_hit    = i_req.type1 && (i_req.dev < 5'(NUM_PORTS - 1)) && (i_req.func == 3'd0);
-  assign ur        = !up_hit && !dn_hit;
-  assign target    = up_hit ? '0 : BRIDGE_W'(i_req.dev) + 1'b1;
+  assign up_hit      = !i_req.type1 && (i_req.func == 3'd0);
+  assign dn_hit      = i_req.type1 && (i_req.dev < 5'(NUM_PORTS - 1)) && (i_req.func == 3'd0);
+  assign ur          = !up_hit && !dn_hit;
+  assign target      = up_hit ? '0 : BRIDGE_W'(i_req.dev) + 1'b1;
 
   // One offset decode serves the five bridges. The dword index is split into
   // a region and two 3-bit fields, each decoded once, so a slot hit is one AND.
-  logic       in_header;
-  logic       in_vsec;
-  logic [7:0] row_hit;
-  logic [7:0] col_hit;
+  logic                 in_header;
+  logic                 in_vsec;
+  logic [          7:0] row_hit;
+  logic [          7:0] col_hit;
   logic [NUM_SLOTS-1:0] slot_hit;
 
   assign in_header = (i_req.reg_num[9:6] == 4'h0);
@@ -92,7 +92,11 @@ module csw_cfg
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
     localparam logic [11:0] OFFSET = slot_offset(cfg_slot_e'(s));
 
-    if (!slot_used(cfg_slot_e'(s)) || (slot_hotplug(cfg_slot_e'(s)) && !HOTPLUG_EN)) begin : g_unused
+    if (!slot_used(
+            cfg_slot_e'(s)
+        ) || (slot_hotplug(
+            cfg_slot_e'(s)
+        ) && !HOTPLUG_EN)) begin : g_unused
       assign slot_hit[s] = 1'b0;
     end else if (OFFSET[11:8] == 4'h0) begin : g_header
       assign slot_hit[s] = in_header && row_hit[OFFSET[7:5]] && col_hit[OFFSET[4:2]];
@@ -122,13 +126,13 @@ module csw_cfg
   // ===========================================================================
   // Bridges
   // ===========================================================================
-  logic [NUM_PORTS-1:0]        wr_en;
-  logic [NUM_PORTS-1:0][31:0]  rd_data;
-  logic [NUM_PORTS-1:0]        sec_bus_reset;
-  bridge_err_cfg_t [NUM_PORTS-1:0] err_cfg;
-  cfg_slot_e                   rd_slot_r;
-  logic [NUM_PORTS-1:0]        int_pending;
-  logic [NUM_PORTS-1:0]        int_disable;
+  logic            [NUM_PORTS-1:0]       wr_en;
+  logic            [NUM_PORTS-1:0][31:0] rd_data;
+  logic            [NUM_PORTS-1:0]       sec_bus_reset;
+  bridge_err_cfg_t [NUM_PORTS-1:0]       err_cfg;
+  cfg_slot_e                             rd_slot_r;
+  logic            [NUM_PORTS-1:0]       int_pending;
+  logic            [NUM_PORTS-1:0]       int_disable;
 
   assign int_pending = {i_int_pending, 1'b0};
 
@@ -136,30 +140,30 @@ module csw_cfg
     assign wr_en[b] = accept && i_req.write && !ur && (target == BRIDGE_W'(b));
 
     csw_cfg_bridge #(
-      .PORT_INDEX (b),
-      .HOTPLUG_EN (HOTPLUG_EN),
-      .INTX_EN    (INTX_EN),
-      .VENDOR_ID  (VENDOR_ID),
-      .DEVICE_ID  ((b == 0) ? UP_DEVICE_ID : DN_DEVICE_ID)
+      .PORT_INDEX(b),
+      .HOTPLUG_EN(HOTPLUG_EN),
+      .INTX_EN   (INTX_EN),
+      .VENDOR_ID (VENDOR_ID),
+      .DEVICE_ID ((b == 0) ? UP_DEVICE_ID : DN_DEVICE_ID)
     ) u_bridge (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_sticky_rst_n   (i_sticky_rst_n),
-      .i_wr_en          (wr_en[b]),
-      .i_wr_sel         (slot_sel),
-      .i_wr_be          (i_req.first_be),
-      .i_wr_data        (i_req.wdata),
-      .i_rd_slot        (rd_slot_r),
-      .o_rd_data        (rd_data[b]),
-      .i_link_up        (i_link_up[b]),
-      .i_err_set        (i_err_set[b]),
-      .i_err_cnt        (i_err_cnt[b]),
-      .o_cfg            (o_bridge_cfg[b]),
-      .o_err_cfg        (err_cfg[b]),
-      .o_sec_bus_reset  (sec_bus_reset[b]),
-      .i_int_pending    (int_pending[b]),
-      .i_captured_power (i_captured_power),
-      .o_int_disable    (int_disable[b])
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sticky_rst_n  (i_sticky_rst_n),
+      .i_wr_en         (wr_en[b]),
+      .i_wr_sel        (slot_sel),
+      .i_wr_be         (i_req.first_be),
+      .i_wr_data       (i_req.wdata),
+      .i_rd_slot       (rd_slot_r),
+      .o_rd_data       (rd_data[b]),
+      .i_link_up       (i_link_up[b]),
+      .i_err_set       (i_err_set[b]),
+      .i_err_cnt       (i_err_cnt[b]),
+      .o_cfg           (o_bridge_cfg[b]),
+      .o_err_cfg       (err_cfg[b]),
+      .o_sec_bus_reset (sec_bus_reset[b]),
+      .i_int_pending   (int_pending[b]),
+      .i_captured_power(i_captured_power),
+      .o_int_disable   (int_disable[b])
     );
   end
 
@@ -177,8 +181,8 @@ module csw_cfg
     logic [NUM_PORTS-1:1] cap_wr;
     logic                 slot_write;
 
-    assign ctl_wr     = wr_en[NUM_PORTS-1:1] & {(NUM_PORTS - 1){slot_hit[SLOT_SLOT_CTL]}};
-    assign cap_wr     = wr_en[NUM_PORTS-1:1] & {(NUM_PORTS - 1){slot_hit[SLOT_SLOT_CAP]}};
+    assign ctl_wr     = wr_en[NUM_PORTS-1:1] & {(NUM_PORTS - 1) {slot_hit[SLOT_SLOT_CTL]}};
+    assign cap_wr     = wr_en[NUM_PORTS-1:1] & {(NUM_PORTS - 1) {slot_hit[SLOT_SLOT_CAP]}};
     assign slot_write = (ctl_wr != '0) || (cap_wr != '0);
 
     always_comb begin
@@ -229,23 +233,23 @@ module csw_cfg
   // ===========================================================================
   logic                   write_r;
   logic                   ur_r;
-  logic [BRIDGE_W-1:0]    target_r;
-  logic [CELL_W-1:0]      head_cell_r;
-  logic [15:0]            req_id_r;
-  logic [7:0]             tag_r;
-  logic [2:0]             tc_r;
-  logic [2:0]             attr_r;
+  logic [   BRIDGE_W-1:0] target_r;
+  logic [     CELL_W-1:0] head_cell_r;
+  logic [           15:0] req_id_r;
+  logic [            7:0] tag_r;
+  logic [            2:0] tc_r;
+  logic [            2:0] attr_r;
   logic [TLP_DCRED_W-1:0] req_data_r;
-  logic [31:0]            data_r;
+  logic [           31:0] data_r;
   logic                   with_data;
-  logic [15:0]            cpl_id;
+  logic [           15:0] cpl_id;
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      write_r     <= i_req.write;
-      ur_r        <= ur;
-      target_r    <= target;
-      rd_slot_r   <= slot;
+      write_r   <= i_req.write;
+      ur_r      <= ur;
+      target_r  <= target;
+      rd_slot_r <= slot;
     end
   end
 
@@ -286,7 +290,7 @@ module csw_cfg
       req_data_r  <= i_req.req_data;
     end
     if (state_r == S_READ) begin
-      data_r      <= with_data ? rd_value : '0;
+      data_r <= with_data ? rd_value : '0;
     end
   end
 
@@ -314,9 +318,8 @@ module csw_cfg
   // ===========================================================================
   always_comb begin
     for (int b = 0; b < NUM_PORTS; b++) begin
-      o_err_cfg[b]     = err_cfg[b];
-      o_err_cfg[b].bdf = (b == 0) ? {own_bus_r, 8'h00}
-                                  : {o_bridge_cfg[0].sec_bus, 5'(b - 1), 3'd0};
+      o_err_cfg[b] = err_cfg[b];
+      o_err_cfg[b].bdf = (b == 0) ? {own_bus_r, 8'h00} : {o_bridge_cfg[0].sec_bus, 5'(b - 1), 3'd0};
     end
   end
 
@@ -324,23 +327,33 @@ module csw_cfg
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_req_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req_valid && !o_req_ready |=> i_req_valid && $stable(i_req));
-  a_one_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req_valid |-> $onehot0(slot_hit));
-  a_cpl_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(o_cpl));
-  a_one_at_a_time : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cpl_valid |-> !o_req_ready);
-  a_cpl_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cpl_valid |-> !$isunknown(o_cpl));
-  a_slot_wr_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({o_slot_wr.ctl_wr, o_slot_wr.cap_wr}));
-  a_slot_wr_accepted : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_valid && !o_req_ready |=> i_req_valid && $stable(
+      i_req
+  ));
+  a_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> $onehot0(slot_hit));
+  a_cpl_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
+      o_cpl
+  ));
+  a_one_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_valid |-> !o_req_ready);
+  a_cpl_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cpl_valid |-> !$isunknown(o_cpl));
+  a_slot_wr_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_slot_wr.ctl_wr, o_slot_wr.cap_wr}
+  ));
+  a_slot_wr_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ({o_slot_wr.ctl_wr, o_slot_wr.cap_wr} != '0) |-> accept && i_req.write);
-  a_req_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req_valid |-> !$isunknown({i_req.type1, i_req.dev, i_req.func, i_req.reg_num,
-                                 i_req.write, i_req.first_be}));
+  a_req_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> !$isunknown(
+      {i_req.type1, i_req.dev, i_req.func, i_req.reg_num, i_req.write, i_req.first_be}
+  ));
 `endif
 
 endmodule

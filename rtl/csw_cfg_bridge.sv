@@ -12,53 +12,54 @@ module csw_cfg_bridge
   parameter logic [15:0] VENDOR_ID  = 16'h0000,
   parameter logic [15:0] DEVICE_ID  = 16'h0000
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic                  i_sticky_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_sticky_rst_n,
 
   // Register access
-  input  logic                  i_wr_en,
-  input  logic [NUM_SLOTS-1:0]  i_wr_sel,
-  input  logic [3:0]            i_wr_be,
-  input  logic [31:0]           i_wr_data,
-  input  cfg_slot_e             i_rd_slot,
-  output logic [31:0]           o_rd_data,
+  input  logic                      i_wr_en,
+  input  logic      [NUM_SLOTS-1:0] i_wr_sel,
+  input  logic      [          3:0] i_wr_be,
+  input  logic      [         31:0] i_wr_data,
+  input  cfg_slot_e                 i_rd_slot,
+  output logic      [         31:0] o_rd_data,
 
   // Link and error state
-  input  logic                  i_link_up,
-  input  bridge_err_set_t       i_err_set,
-  input  err_cnt_t              i_err_cnt,
+  input logic            i_link_up,
+  input bridge_err_set_t i_err_set,
+  input err_cnt_t        i_err_cnt,
 
-  output bridge_cfg_t           o_cfg,
-  output bridge_err_cfg_t       o_err_cfg,
-  output logic                  o_sec_bus_reset,
+  output bridge_cfg_t     o_cfg,
+  output bridge_err_cfg_t o_err_cfg,
+  output logic            o_sec_bus_reset,
 
   // Port services
-  input  logic                  i_int_pending,
-  input  logic [9:0]            i_captured_power,
-  output logic                  o_int_disable
+  input  logic       i_int_pending,
+  input  logic [9:0] i_captured_power,
+  output logic       o_int_disable
 );
 
   // ===========================================================================
   // Port identity
   // ===========================================================================
-  localparam bit          UPSTREAM   = (PORT_INDEX == 0);
-  localparam bit          HAS_SLOT   = !UPSTREAM && HOTPLUG_EN;
-  localparam bit          HAS_INT    = HAS_SLOT && INTX_EN;
-  localparam logic [3:0]  MAX_SPEED  = UPSTREAM ? 4'b0101 : 4'b0100;
-  localparam logic [5:0]  MAX_WIDTH  = 6'd4;
-  localparam logic [3:0]  PORT_TYPE  = UPSTREAM ? 4'b0101 : 4'b0110;
-  localparam logic [6:0]  SPEEDS     = UPSTREAM ? 7'b0011111 : 7'b0001111;
+  localparam bit UPSTREAM = (PORT_INDEX == 0);
+  localparam bit HAS_SLOT = !UPSTREAM && HOTPLUG_EN;
+  localparam bit HAS_INT = HAS_SLOT && INTX_EN;
+  localparam logic [3:0] MAX_SPEED = UPSTREAM ? 4'b0101 : 4'b0100;
+  localparam logic [5:0] MAX_WIDTH = 6'd4;
+  localparam logic [3:0] PORT_TYPE = UPSTREAM ? 4'b0101 : 4'b0110;
+  localparam logic [6:0] SPEEDS = UPSTREAM ? 7'b0011111 : 7'b0001111;
 
   // Own interrupt
-  localparam logic [7:0]  INT_PIN    = HAS_INT ? 8'h01 : 8'h00;
-  localparam logic [31:0] INT_CMD    = HAS_INT ? 32'h0000_0400 : 32'h0;
-  localparam logic [31:0] INT_LINE   = HAS_INT ? 32'h0000_00FF : 32'h0;
+  localparam logic [7:0] INT_PIN = HAS_INT ? 8'h01 : 8'h00;
+  localparam logic [31:0] INT_CMD = HAS_INT ? 32'h0000_0400 : 32'h0;
+  localparam logic [31:0] INT_LINE = HAS_INT ? 32'h0000_00FF : 32'h0;
 
   // Button, power controller, MRL sensor, both indicators, hot-plug capable
-  localparam logic [6:0]  SLOT_FEATURES = 7'b101_1111;
-  localparam logic [31:0] SLOT_CAP      = {13'(PORT_INDEX), 2'b00, SLOT_POWER_SCALE,
-                                           SLOT_POWER_VALUE, SLOT_FEATURES};
+  localparam logic [6:0] SLOT_FEATURES = 7'b101_1111;
+  localparam logic [31:0] SLOT_CAP = {
+    13'(PORT_INDEX), 2'b00, SLOT_POWER_SCALE, SLOT_POWER_VALUE, SLOT_FEATURES
+  };
 
   // ===========================================================================
   // Register map
@@ -67,7 +68,7 @@ module csw_cfg_bridge
   function automatic logic [31:0] rw_mask(input cfg_slot_e slot);
     case (slot)
       SLOT_CMD:       return 32'h0000_0147 | INT_CMD;
-      SLOT_HDR:       return 32'h0000_00FF;     // Cache Line Size
+      SLOT_HDR:       return 32'h0000_00FF;  // Cache Line Size
       SLOT_BUS:       return 32'h00FF_FFFF;
       SLOT_IO:        return 32'h0000_F0F0;
       SLOT_MEM:       return 32'hFFF0_FFF0;
@@ -104,38 +105,38 @@ module csw_cfg_bridge
 
   function automatic logic [31:0] ro_value(input cfg_slot_e slot);
     case (slot)
-      SLOT_ID:        return {DEVICE_ID, VENDOR_ID};
-      SLOT_CMD:       return 32'h0010_0000;     // Capabilities List
-      SLOT_CLASS:     return 32'h0604_0000;
-      SLOT_HDR:       return 32'h0001_0000;
-      SLOT_IO:        return 32'h0000_0101;     // 32-bit I/O decode
-      SLOT_PREF:      return 32'h0001_0001;     // 64-bit prefetchable decode
-      SLOT_CAP_PTR:   return 32'h0000_0040;
-      SLOT_INTR:      return {16'h0000, INT_PIN, 8'h00};
-      SLOT_PM_CAP:    return 32'h0003_5001;     // version 3, next 50h
-      SLOT_PMCSR:     return 32'h0000_0008;     // No_Soft_Reset
-      SLOT_EXP_CAP:   return {7'h00, HAS_SLOT, PORT_TYPE, 4'h2, 8'h00, 8'h10};
-      SLOT_DEV_CAP:   return 32'h0000_8022;     // 512 bytes, extended tags, role-based reporting
-      SLOT_LINK_CAP:  return {8'(PORT_INDEX), 3'b000, !UPSTREAM, 8'h00, 2'b00, MAX_WIDTH, MAX_SPEED};
-      SLOT_SLOT_CAP:  return HAS_SLOT ? SLOT_CAP : 32'h0;
+      SLOT_ID: return {DEVICE_ID, VENDOR_ID};
+      SLOT_CMD: return 32'h0010_0000;  // Capabilities List
+      SLOT_CLASS: return 32'h0604_0000;
+      SLOT_HDR: return 32'h0001_0000;
+      SLOT_IO: return 32'h0000_0101;  // 32-bit I/O decode
+      SLOT_PREF: return 32'h0001_0001;  // 64-bit prefetchable decode
+      SLOT_CAP_PTR: return 32'h0000_0040;
+      SLOT_INTR: return {16'h0000, INT_PIN, 8'h00};
+      SLOT_PM_CAP: return 32'h0003_5001;  // version 3, next 50h
+      SLOT_PMCSR: return 32'h0000_0008;  // No_Soft_Reset
+      SLOT_EXP_CAP: return {7'h00, HAS_SLOT, PORT_TYPE, 4'h2, 8'h00, 8'h10};
+      SLOT_DEV_CAP: return 32'h0000_8022;  // 512 bytes, extended tags, role-based reporting
+      SLOT_LINK_CAP: return {8'(PORT_INDEX), 3'b000, !UPSTREAM, 8'h00, 2'b00, MAX_WIDTH, MAX_SPEED};
+      SLOT_SLOT_CAP: return HAS_SLOT ? SLOT_CAP : 32'h0;
       SLOT_LINK_CAP2: return {24'h0, SPEEDS, 1'b0};
-      SLOT_VSEC_HDR:  return 32'h0001_000B;
-      SLOT_VSEC_ID:   return 32'h0180_0001;
-      default:        return 32'h0000_0000;
+      SLOT_VSEC_HDR: return 32'h0001_000B;
+      SLOT_VSEC_ID: return 32'h0180_0001;
+      default: return 32'h0000_0000;
     endcase
   endfunction
 
   // ===========================================================================
   // Stored registers
   // ===========================================================================
-  logic [31:0] stored [NUM_SLOTS];
+  logic [31:0] stored[NUM_SLOTS];
 
   for (genvar i = 0; i < NUM_SLOTS; i++) begin : g_reg
-    localparam cfg_slot_e   SLOT   = cfg_slot_e'(i);
-    localparam logic [31:0] RW     = rw_mask(SLOT);
-    localparam logic [31:0] W1C    = w1c_mask(SLOT);
-    localparam logic [31:0] RESET  = reset_value(SLOT) & (RW | W1C);
-    localparam bit          STICKY = (SLOT == SLOT_LINK_CTL2);
+    localparam cfg_slot_e SLOT = cfg_slot_e'(i);
+    localparam logic [31:0] RW = rw_mask(SLOT);
+    localparam logic [31:0] W1C = w1c_mask(SLOT);
+    localparam logic [31:0] RESET = reset_value(SLOT) & (RW | W1C);
+    localparam bit STICKY = (SLOT == SLOT_LINK_CTL2);
 
     if (((RW | W1C) != '0) && !slot_writable(SLOT)) begin : g_bad_slot
       $error("slot %0d holds writable bits but gets no write select", i);
@@ -171,10 +172,10 @@ module csw_cfg_bridge
             if (W1C[n]) begin
               if (set[n]) begin
                 reg_r[n] <= 1'b1;
-              end else if (hit && i_wr_be[n / 8] && i_wr_data[n]) begin
+              end else if (hit && i_wr_be[n/8] && i_wr_data[n]) begin
                 reg_r[n] <= 1'b0;
               end
-            end else if (RW[n] && hit && i_wr_be[n / 8]) begin
+            end else if (RW[n] && hit && i_wr_be[n/8]) begin
               reg_r[n] <= i_wr_data[n];
             end
           end
@@ -192,8 +193,7 @@ module csw_cfg_bridge
   logic d3hot_r;
   logic pm_write;
 
-  assign pm_write = i_wr_en && i_wr_sel[SLOT_PMCSR] && i_wr_be[0]
-                 && (i_wr_data[1] == i_wr_data[0]);
+  assign pm_write = i_wr_en && i_wr_sel[SLOT_PMCSR] && i_wr_be[0] && (i_wr_data[1] == i_wr_data[0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -207,7 +207,7 @@ module csw_cfg_bridge
   // Read data
   // ===========================================================================
   logic [31:0] link_status;
-  logic [31:0] value [NUM_SLOTS];
+  logic [31:0] value       [NUM_SLOTS];
 
   always_comb begin
     link_status        = '0;
@@ -281,22 +281,28 @@ module csw_cfg_bridge
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_ro_id : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ro_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     value[SLOT_ID] == {DEVICE_ID, VENDOR_ID});
-  a_write_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_en |-> !$isunknown({i_wr_sel, i_wr_be}));
-  a_write_one_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_en |-> $onehot0(i_wr_sel));
-  a_power_state : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_write_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> !$isunknown(
+      {i_wr_sel, i_wr_be}
+  ));
+  a_write_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> $onehot0(i_wr_sel));
+  a_power_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     value[SLOT_PMCSR][1] == value[SLOT_PMCSR][0]);
-  a_link_status_down : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_link_status_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_link_up |-> value[SLOT_LINK_CTL][31:16] == 16'h0);
   if (UPSTREAM) begin : g_up_checks
-    a_no_link_disable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !o_err_cfg.link_disable);
+    a_no_link_disable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_err_cfg.link_disable);
   end
   if (!HAS_INT) begin : g_no_int_checks
-    a_no_int_fields : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_no_int_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_int_disable && (value[SLOT_INTR][15:0] == 16'h0) && !value[SLOT_CMD][19]);
   end
 `endif

@@ -12,40 +12,40 @@ package csw_cfg_pkg;
   // slot numbers group registers with the same live bits, which keeps the
   // read multiplexer of each bridge small.
   localparam int CFG_SLOT_W = 5;
-  localparam int NUM_SLOTS  = 1 << CFG_SLOT_W;
+  localparam int NUM_SLOTS = 1 << CFG_SLOT_W;
 
   typedef enum logic [CFG_SLOT_W-1:0] {
-    SLOT_NONE       = 5'd0,
-    SLOT_CAP_PTR    = 5'd1,
-    SLOT_LINK_CTL   = 5'd2,
-    SLOT_CLASS      = 5'd3,
-    SLOT_EXP_CAP    = 5'd4,
-    SLOT_ID         = 5'd5,
-    SLOT_LINK_CAP   = 5'd6,
-    SLOT_VSEC_ID    = 5'd7,
-    SLOT_PREF_LIM   = 5'd8,
-    SLOT_IO_UPPER   = 5'd9,
-    SLOT_BUS        = 5'd10,
-    SLOT_PREF_BASE  = 5'd11,
-    SLOT_MEM        = 5'd12,
-    SLOT_CMD        = 5'd13,
-    SLOT_PREF       = 5'd14,
-    SLOT_IO         = 5'd15,
-    SLOT_SLOT_CAP   = 5'd16,
-    SLOT_SLOT_CTL   = 5'd17,
-    SLOT_DEV_CAP    = 5'd19,
-    SLOT_PMCSR      = 5'd20,
-    SLOT_VSEC_HDR   = 5'd21,
-    SLOT_LINK_CTL2  = 5'd22,
-    SLOT_LINK_CAP2  = 5'd23,
-    SLOT_INTR       = 5'd24,
-    SLOT_HDR        = 5'd25,
-    SLOT_DEV_CTL    = 5'd26,
-    SLOT_PM_CAP     = 5'd27,
-    SLOT_CNT_DROP   = 5'd28,
-    SLOT_CNT_FLUSH  = 5'd29,
-    SLOT_CNT_MALF   = 5'd30,
-    SLOT_CNT_UR     = 5'd31
+    SLOT_NONE      = 5'd0,
+    SLOT_CAP_PTR   = 5'd1,
+    SLOT_LINK_CTL  = 5'd2,
+    SLOT_CLASS     = 5'd3,
+    SLOT_EXP_CAP   = 5'd4,
+    SLOT_ID        = 5'd5,
+    SLOT_LINK_CAP  = 5'd6,
+    SLOT_VSEC_ID   = 5'd7,
+    SLOT_PREF_LIM  = 5'd8,
+    SLOT_IO_UPPER  = 5'd9,
+    SLOT_BUS       = 5'd10,
+    SLOT_PREF_BASE = 5'd11,
+    SLOT_MEM       = 5'd12,
+    SLOT_CMD       = 5'd13,
+    SLOT_PREF      = 5'd14,
+    SLOT_IO        = 5'd15,
+    SLOT_SLOT_CAP  = 5'd16,
+    SLOT_SLOT_CTL  = 5'd17,
+    SLOT_DEV_CAP   = 5'd19,
+    SLOT_PMCSR     = 5'd20,
+    SLOT_VSEC_HDR  = 5'd21,
+    SLOT_LINK_CTL2 = 5'd22,
+    SLOT_LINK_CAP2 = 5'd23,
+    SLOT_INTR      = 5'd24,
+    SLOT_HDR       = 5'd25,
+    SLOT_DEV_CTL   = 5'd26,
+    SLOT_PM_CAP    = 5'd27,
+    SLOT_CNT_DROP  = 5'd28,
+    SLOT_CNT_FLUSH = 5'd29,
+    SLOT_CNT_MALF  = 5'd30,
+    SLOT_CNT_UR    = 5'd31
   } cfg_slot_e;
 
   // Slots holding a writable or status bit
@@ -53,8 +53,9 @@ package csw_cfg_pkg;
     case (slot)
       SLOT_CMD, SLOT_HDR, SLOT_BUS, SLOT_IO, SLOT_MEM, SLOT_PREF, SLOT_PREF_BASE,
       SLOT_PREF_LIM, SLOT_IO_UPPER, SLOT_INTR, SLOT_PMCSR, SLOT_DEV_CTL,
-      SLOT_LINK_CTL, SLOT_LINK_CTL2: return 1'b1;
-      default:                       return 1'b0;
+      SLOT_LINK_CTL, SLOT_LINK_CTL2:
+      return 1'b1;
+      default: return 1'b0;
     endcase
   endfunction
 

@@ -5,41 +5,41 @@
 module csw_egress_launch
   import csw_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Own list heads
-  input  logic [NUM_CLS-1:0]                     i_head_valid,
-  input  logic [NUM_CLS-1:0]                     i_head_eligible,
-  input  desc_t [NUM_CLS-1:0]                    i_head_desc,
-  output logic [NUM_CLS-1:0]                     o_deq,
+  input  logic  [NUM_CLS-1:0] i_head_valid,
+  input  logic  [NUM_CLS-1:0] i_head_eligible,
+  input  desc_t [NUM_CLS-1:0] i_head_desc,
+  output logic  [NUM_CLS-1:0] o_deq,
 
   // Partner credits
-  input  logic [NUM_CLS-1:0]                     i_tx_hdr_inf,
-  input  logic [NUM_CLS-1:0][HCRED_W-1:0]        i_tx_hdr_avail,
-  input  logic [NUM_CLS-1:0]                     i_tx_data_inf,
-  input  logic [NUM_CLS-1:0][DCRED_W-1:0]        i_tx_data_avail,
-  output logic                                   o_tx_cons_valid,
-  output logic [1:0]                             o_tx_cons_cls,
-  output logic [TLP_DCRED_W-1:0]                 o_tx_cons_data,
+  input  logic [    NUM_CLS-1:0]              i_tx_hdr_inf,
+  input  logic [    NUM_CLS-1:0][HCRED_W-1:0] i_tx_hdr_avail,
+  input  logic [    NUM_CLS-1:0]              i_tx_data_inf,
+  input  logic [    NUM_CLS-1:0][DCRED_W-1:0] i_tx_data_avail,
+  output logic                                o_tx_cons_valid,
+  output logic [            1:0]              o_tx_cons_cls,
+  output logic [TLP_DCRED_W-1:0]              o_tx_cons_data,
 
   // Link state and room behind the launch
-  input  logic                                   i_link_up,
-  input  logic                                   i_flush,
-  input  logic                                   i_pend_valid,
-  input  logic                                   i_tlp_room,
-  output logic                                   o_live,
+  input  logic i_link_up,
+  input  logic i_flush,
+  input  logic i_pend_valid,
+  input  logic i_tlp_room,
+  output logic o_live,
 
-  output logic                                   o_launch,
-  output logic [1:0]                             o_launch_cls,
-  output desc_t                                  o_launch_desc
+  output logic        o_launch,
+  output logic  [1:0] o_launch_cls,
+  output desc_t       o_launch_desc
 );
 
   // ===========================================================================
   // Weights
   // ===========================================================================
-  localparam logic [1:0] WEIGHT_P   = 2'd2;
-  localparam logic [1:0] WEIGHT_NP  = 2'd1;
+  localparam logic [1:0] WEIGHT_P = 2'd2;
+  localparam logic [1:0] WEIGHT_NP = 2'd1;
   localparam logic [1:0] WEIGHT_CPL = 2'd2;
 
   if (NUM_CLS != 3) begin : g_bad_class
@@ -105,17 +105,17 @@ module csw_egress_launch
   logic [NUM_CLS-1:0] cls_ready;
   logic               launch_room;
   logic               launch;
-  logic [1:0]         launch_cls;
+  logic [        1:0] launch_cls;
 
-  logic [1:0]         rr_ptr_r;
+  logic [        1:0] rr_ptr_r;
   logic               rr_again_r;
-  logic [1:0]         rr_ptr_nxt;
+  logic [        1:0] rr_ptr_nxt;
   logic               rr_again_nxt;
 
   // A TLP needs at most 32 data credits, so only the low bits are compared
   always_comb begin
     for (int c = 0; c < NUM_CLS; c++) begin
-      hdr_ok[c]    = i_tx_hdr_inf[c] || (i_tx_hdr_avail[c] != '0);
+      hdr_ok[c] = i_tx_hdr_inf[c] || (i_tx_hdr_avail[c] != '0);
       data_ok[c]   = i_tx_data_inf[c] ||
                      (i_tx_data_avail[c][DCRED_W-1:TLP_DCRED_W] != '0) ||
                      credits_cover(i_tx_data_avail[c][TLP_DCRED_W-1:0], i_head_desc[c].tx_data);
@@ -148,8 +148,7 @@ module csw_egress_launch
   // Weights are one or two, so one flop tells whether the turn is half used.
   always_comb begin
     logic turn_done;
-    turn_done    = ((launch_cls == rr_ptr_r) && rr_again_r) ||
-                   (class_weight(launch_cls) == 2'd1);
+    turn_done    = ((launch_cls == rr_ptr_r) && rr_again_r) || (class_weight(launch_cls) == 2'd1);
     rr_ptr_nxt   = rr_ptr_r;
     rr_again_nxt = rr_again_r;
     if (launch) begin
@@ -172,19 +171,19 @@ module csw_egress_launch
   // Launch outputs
   // ===========================================================================
   always_comb begin
-    o_deq = '0;
+    o_deq             = '0;
     o_deq[launch_cls] = launch;
   end
 
-  assign o_launch      = launch;
-  assign o_launch_cls  = launch_cls;
+  assign o_launch = launch;
+  assign o_launch_cls = launch_cls;
   assign o_launch_desc = (launch_cls == CLS_P)  ? i_head_desc[CLS_P]
                        : (launch_cls == CLS_NP) ? i_head_desc[CLS_NP]
                                                 : i_head_desc[CLS_CPL];
 
   assign o_tx_cons_valid = launch && i_link_up && !i_flush;
-  assign o_tx_cons_cls   = launch_cls;
-  assign o_tx_cons_data  = o_launch_desc.tx_data;
+  assign o_tx_cons_cls = launch_cls;
+  assign o_tx_cons_data = o_launch_desc.tx_data;
 
   // ===========================================================================
   // Assertions
@@ -195,28 +194,31 @@ module csw_egress_launch
 
   always_comb begin
     for (int c = 0; c < NUM_CLS; c++) begin
-      chk_hdr_ok[c]  = i_tx_hdr_inf[c] || (i_tx_hdr_avail[c] >= HCRED_W'(1));
-      chk_data_ok[c] = i_tx_data_inf[c] ||
-                       (32'(i_tx_data_avail[c]) >= 32'(i_head_desc[c].tx_data));
+      chk_hdr_ok[c] = i_tx_hdr_inf[c] || (i_tx_hdr_avail[c] >= HCRED_W'(1));
+      chk_data_ok[c] = i_tx_data_inf[c] || (32'(i_tx_data_avail[c]) >= 32'(i_head_desc[c].tx_data));
     end
   end
 
-  a_deq_valid_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_deq & ~i_head_valid) == '0);
-  a_deq_eligible : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_deq & ~i_head_eligible) == '0);
-  a_deq_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(o_deq));
-  a_cons_with_deq : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_deq_valid_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_deq & ~i_head_valid) == '0);
+  a_deq_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_deq & ~i_head_eligible) == '0);
+  a_deq_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_deq));
+  a_cons_with_deq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tx_cons_valid == ((o_deq != '0) && i_link_up && !i_flush));
-  a_launch_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_launch_credits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_deq != '0) && !i_flush |-> chk_hdr_ok[o_tx_cons_cls] && chk_data_ok[o_tx_cons_cls]);
-  a_launch_link_up : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tx_cons_valid |-> i_link_up);
-  a_deq_link_seen_up : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_deq != '0) |-> $past(i_link_up) || i_flush);
-  a_launch_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    launch |-> i_tlp_room && !i_pend_valid);
+  a_launch_link_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_cons_valid |-> i_link_up);
+  a_deq_link_seen_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_deq != '0) |-> $past(
+      i_link_up
+  ) || i_flush);
+  a_launch_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> i_tlp_room && !i_pend_valid);
 `endif
 
 endmodule

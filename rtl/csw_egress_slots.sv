@@ -8,50 +8,50 @@ module csw_egress_slots
   parameter int TLP_SLOTS = 4,
   parameter bit FLUSH_EN  = 1'b0
 ) (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Launched TLP
-  input  logic                                   i_launch,
-  input  logic [1:0]                             i_launch_cls,
-  input  desc_t                                  i_launch_desc,
-  output logic                                   o_tlp_room,
+  input  logic        i_launch,
+  input  logic  [1:0] i_launch_cls,
+  input  desc_t       i_launch_desc,
+  output logic        o_tlp_room,
 
   // Link state
-  input  logic                                   i_live,
-  input  logic                                   i_link_up,
-  input  logic                                   i_flush,
-  output logic                                   o_keep,
-  output logic                                   o_tx_open,
+  input  logic i_live,
+  input  logic i_link_up,
+  input  logic i_flush,
+  output logic o_keep,
+  output logic o_tx_open,
 
   // Output register
-  input  logic                                   i_out_valid,
-  input  logic                                   i_out_sop,
-  input  logic [63:0]                            i_out_first,
-  input  logic                                   i_beat_take,
-  input  logic                                   i_tlp_end,
-  output logic                                   o_out_block,
+  input  logic        i_out_valid,
+  input  logic        i_out_sop,
+  input  logic [63:0] i_out_first,
+  input  logic        i_beat_take,
+  input  logic        i_tlp_end,
+  output logic        o_out_block,
 
   // Head free
-  output logic                                   o_head_free,
-  output logic [CELL_W-1:0]                      o_head_cell,
-  input  logic                                   i_head_gnt,
+  output logic              o_head_free,
+  output logic [CELL_W-1:0] o_head_cell,
+  input  logic              i_head_gnt,
 
   // Credit return to the source
-  output logic                                   o_ret_valid,
-  output logic [SRC_W-1:0]                       o_ret_src,
-  output logic [1:0]                             o_ret_cls,
-  output logic [TLP_DCRED_W-1:0]                 o_ret_data,
-  input  logic                                   i_ret_ready,
+  output logic                   o_ret_valid,
+  output logic [      SRC_W-1:0] o_ret_src,
+  output logic [            1:0] o_ret_cls,
+  output logic [TLP_DCRED_W-1:0] o_ret_data,
+  input  logic                   i_ret_ready,
 
   // Link-down flush
-  output logic                                   o_drop_valid,
-  output logic [1:0]                             o_drop_cls,
-  output logic                                   o_ur_valid,
-  input  logic                                   i_ur_ready,
-  output ur_req_t                                o_ur,
-  output logic                                   o_ur_take,
-  output logic                                   o_idle
+  output logic          o_drop_valid,
+  output logic    [1:0] o_drop_cls,
+  output logic          o_ur_valid,
+  input  logic          i_ur_ready,
+  output ur_req_t       o_ur,
+  output logic          o_ur_take,
+  output logic          o_idle
 );
 
   localparam int TLP_CNT_W = $clog2(TLP_SLOTS + 1);
@@ -68,17 +68,17 @@ module csw_egress_slots
   // over. Slots end and leave in launch order, so the end pointer names the
   // TLP whose beats are in the output register, and the read pointer the
   // next head to serve.
-  logic [CELL_W-1:0]      tlp_cell_r     [TLP_SLOTS];
-  logic [SRC_W-1:0]       tlp_ret_src_r  [TLP_SLOTS];
-  logic [1:0]             tlp_ret_cls_r  [TLP_SLOTS];
-  logic [TLP_DCRED_W-1:0] tlp_ret_data_r [TLP_SLOTS];
-  logic [TLP_PTR_W-1:0]   tlp_wr_r;
-  logic [TLP_PTR_W-1:0]   tlp_out_r;
-  logic [TLP_PTR_W-1:0]   tlp_rd_r;
-  logic [TLP_CNT_W-1:0]   tlp_count_r;
-  logic [TLP_CNT_W-1:0]   ended_r;
-  logic [TLP_CNT_W-1:0]   drop_cnt_r;
-  logic [TLP_CNT_W-1:0]   drop_cnt_nxt;
+  logic [     CELL_W-1:0] tlp_cell_r    [TLP_SLOTS];
+  logic [      SRC_W-1:0] tlp_ret_src_r [TLP_SLOTS];
+  logic [            1:0] tlp_ret_cls_r [TLP_SLOTS];
+  logic [TLP_DCRED_W-1:0] tlp_ret_data_r[TLP_SLOTS];
+  logic [  TLP_PTR_W-1:0] tlp_wr_r;
+  logic [  TLP_PTR_W-1:0] tlp_out_r;
+  logic [  TLP_PTR_W-1:0] tlp_rd_r;
+  logic [  TLP_CNT_W-1:0] tlp_count_r;
+  logic [  TLP_CNT_W-1:0] ended_r;
+  logic [  TLP_CNT_W-1:0] drop_cnt_r;
+  logic [  TLP_CNT_W-1:0] drop_cnt_nxt;
   logic                   keep_r;
   logic                   tx_open;
   logic                   head_ended;
@@ -89,8 +89,8 @@ module csw_egress_slots
   logic                   head_pop;
 
   logic                   ret_valid_r;
-  logic [SRC_W-1:0]       ret_src_r;
-  logic [1:0]             ret_cls_r;
+  logic [      SRC_W-1:0] ret_src_r;
+  logic [            1:0] ret_cls_r;
   logic [TLP_DCRED_W-1:0] ret_data_r;
 
   assign o_tlp_room = (tlp_count_r != TLP_CNT_W'(TLP_SLOTS));
@@ -156,9 +156,9 @@ module csw_egress_slots
 
   // The link-up and flush inputs gate the stream directly, because the drop
   // state only follows them a cycle later.
-  assign tx_open   = keep_r && i_link_up && !i_flush;
-  assign o_keep    = keep_r;
-  assign o_tx_open = tx_open;
+  assign tx_open     = keep_r && i_link_up && !i_flush;
+  assign o_keep      = keep_r;
+  assign o_tx_open   = tx_open;
 
   // ===========================================================================
   // Head free and credit return
@@ -195,31 +195,31 @@ module csw_egress_slots
 
   // Nothing launched is left, and the last return has been taken. A drop
   // pulse is never pending alone, because it rises with the return.
-  assign o_idle = (tlp_count_r == '0) && !ret_valid_r;
+  assign o_idle      = (tlp_count_r == '0) && !ret_valid_r;
 
   // ===========================================================================
   // Link-down flush
   // ===========================================================================
   if (FLUSH_EN) begin : g_flush
-    logic [1:0]        tlp_cls_r  [TLP_SLOTS];
-    logic              tlp_drop_r [TLP_SLOTS];
-    logic              end_drop;
-    logic              out_np;
-    logic [1:0]        head_cls;
-    logic              head_drop;
-    logic              drop_valid_r;
-    logic              drop_cpl_r;
-    logic              hdr_load;
-    logic              ur_hold_set;
-    logic              ur_hold_r;
+    logic [ 1:0]      tlp_cls_r    [TLP_SLOTS];
+    logic             tlp_drop_r   [TLP_SLOTS];
+    logic             end_drop;
+    logic             out_np;
+    logic [ 1:0]      head_cls;
+    logic             head_drop;
+    logic             drop_valid_r;
+    logic             drop_cpl_r;
+    logic             hdr_load;
+    logic             ur_hold_set;
+    logic             ur_hold_r;
     // verilator lint_off UNUSEDSIGNAL
     // Only the TC, attribute, requester and tag bits are taken
-    logic [7:0][7:0]   first_bytes;
+    logic [ 7:0][7:0] first_bytes;
     // verilator lint_on UNUSEDSIGNAL
-    logic [15:0]       hdr_req_id_r;
-    logic [7:0]        hdr_tag_r;
-    logic [2:0]        hdr_tc_r;
-    logic [2:0]        hdr_attr_r;
+    logic [15:0]      hdr_req_id_r;
+    logic [ 7:0]      hdr_tag_r;
+    logic [ 2:0]      hdr_tc_r;
+    logic [ 2:0]      hdr_attr_r;
 
     // A TLP is sent only when its end beat leaves on an open stream
     assign end_drop = !tx_open;
@@ -260,11 +260,11 @@ module csw_egress_slots
     // Request header fields, taken from every request's first beat because
     // the link can fall after that beat has gone out. One request at a time
     // is held for its handover, so the first beat of the next one waits.
-    assign out_np      = (tlp_cls_r[tlp_out_r] == CLS_NP);
-    assign o_out_block = ur_hold_r && i_out_valid && i_out_sop && out_np;
-    assign hdr_load    = i_beat_take && i_out_sop && out_np;
-    assign ur_hold_set = i_tlp_end && out_np && end_drop;
-    assign first_bytes = i_out_first;
+    assign out_np       = (tlp_cls_r[tlp_out_r] == CLS_NP);
+    assign o_out_block  = ur_hold_r && i_out_valid && i_out_sop && out_np;
+    assign hdr_load     = i_beat_take && i_out_sop && out_np;
+    assign ur_hold_set  = i_tlp_end && out_np && end_drop;
+    assign first_bytes  = i_out_first;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -297,16 +297,20 @@ module csw_egress_slots
     assign o_ur.attr      = hdr_attr_r;
 
 `ifndef SYNTHESIS
-    a_ur_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ur_valid && !i_ur_ready |=> o_ur_valid && $stable(o_ur));
-    a_ur_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ur_valid |-> ur_hold_r);
-    a_hold_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ur_hold_set |-> !ur_hold_r);
-    a_drop_class : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_ur_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ur_valid && !i_ur_ready |=> o_ur_valid && $stable(
+        o_ur
+    ));
+    a_ur_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ur_valid |-> ur_hold_r);
+    a_hold_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ur_hold_set |-> !ur_hold_r);
+    a_drop_class :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_drop_valid |-> (o_drop_cls == CLS_P) || (o_drop_cls == CLS_CPL));
-    a_drop_with_return : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_drop_valid |-> o_ret_valid);
+    a_drop_with_return :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop_valid |-> o_ret_valid);
 `endif
   end else begin : g_no_flush
     assign head_ur      = 1'b0;
@@ -334,22 +338,31 @@ module csw_egress_slots
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_ended_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ended_r <= tlp_count_r);
-  a_drop_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ended_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ended_r <= tlp_count_r);
+  a_drop_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(drop_cnt_r) + 32'(ended_r) <= 32'(tlp_count_r));
-  a_one_pop : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(head_take && ur_take));
-  a_launch_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_launch |-> o_tlp_room);
-  a_ret_after_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ret_valid == $past(head_take || (o_ret_valid && !i_ret_ready)));
-  a_ret_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ret_valid && !i_ret_ready |=> o_ret_valid && $stable({o_ret_src, o_ret_cls, o_ret_data}));
-  a_head_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_head_free && !i_head_gnt |=> o_head_free && $stable(o_head_cell));
-  a_end_in_slot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_tlp_end |-> ended_r < tlp_count_r);
+  a_one_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(head_take && ur_take));
+  a_launch_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_launch |-> o_tlp_room);
+  a_ret_after_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ret_valid == $past(
+      head_take || (o_ret_valid && !i_ret_ready)
+  ));
+  a_ret_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ret_valid && !i_ret_ready |=> o_ret_valid && $stable(
+      {o_ret_src, o_ret_cls, o_ret_data}
+  ));
+  a_head_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_head_free && !i_head_gnt |=> o_head_free && $stable(
+      o_head_cell
+  ));
+  a_end_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tlp_end |-> ended_r < tlp_count_r);
 `endif
 
 endmodule

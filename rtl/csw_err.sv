@@ -5,73 +5,73 @@
 module csw_err
   import csw_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  logic                                   i_sticky_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_sticky_rst_n,
 
   // Completions from csw_cfg
-  input  logic                                   i_cpl_valid,
-  output logic                                   o_cpl_ready,
-  input  cpl_gen_t                               i_cpl,
+  input  logic     i_cpl_valid,
+  output logic     o_cpl_ready,
+  input  cpl_gen_t i_cpl,
 
   // Local cell writer
-  input  logic [PREALLOC-1:0][CELL_W-1:0]        i_pre_cell,
-  input  logic                                   i_pre_valid,
-  output logic                                   o_wr_req,
-  output logic [CELL_W-1:0]                      o_wr_cell,
-  output logic [CELL_BITS-1:0]                   o_wr_data,
-  output link_t                                  o_wr_link,
-  output logic                                   o_wr_pop,
-  input  logic                                   i_wr_gnt,
+  input  logic  [ PREALLOC-1:0][CELL_W-1:0] i_pre_cell,
+  input  logic                              i_pre_valid,
+  output logic                              o_wr_req,
+  output logic  [   CELL_W-1:0]             o_wr_cell,
+  output logic  [CELL_BITS-1:0]             o_wr_data,
+  output link_t                             o_wr_link,
+  output logic                              o_wr_pop,
+  input  logic                              i_wr_gnt,
 
   // Chain discard
-  output logic                                   o_disc_valid,
-  output logic [CELL_W-1:0]                      o_disc_cell0,
-  output logic [CELL_W-1:0]                      o_disc_cell1,
-  output logic [CELL_CNT_W-1:0]                  o_disc_cells,
-  input  logic                                   i_disc_ready,
+  output logic                  o_disc_valid,
+  output logic [    CELL_W-1:0] o_disc_cell0,
+  output logic [    CELL_W-1:0] o_disc_cell1,
+  output logic [CELL_CNT_W-1:0] o_disc_cells,
+  input  logic                  i_disc_ready,
 
   // Local enqueue
-  output logic                                   o_enq_valid,
-  input  logic                                   i_enq_ready,
-  output logic [PORT_W-1:0]                      o_enq_port,
-  output logic [1:0]                             o_enq_cls,
-  output desc_t                                  o_enq_desc,
+  output logic               o_enq_valid,
+  input  logic               i_enq_ready,
+  output logic  [PORT_W-1:0] o_enq_port,
+  output logic  [       1:0] o_enq_cls,
+  output desc_t              o_enq_desc,
 
   // Departures of locally generated TLPs
-  input  logic [NUM_PORTS-1:0]                   i_egr_ret_valid,
-  input  logic [NUM_PORTS-1:0][SRC_W-1:0]        i_egr_ret_src,
-  input  logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0]  i_egr_ret_data,
+  input logic [NUM_PORTS-1:0]                  i_egr_ret_valid,
+  input logic [NUM_PORTS-1:0][      SRC_W-1:0] i_egr_ret_src,
+  input logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0] i_egr_ret_data,
 
-  input  ing_evt_t [NUM_PORTS-1:0]               i_ing_evt,
-  input  logic                                   i_cfg_ur,
-  input  logic [CELL_W:0]                        i_free_count,
-  input  logic [NUM_PORTS-1:0]                   i_link_up,
-  output logic [NUM_PORTS-1:0]                   o_link_enable,
+  input  ing_evt_t [NUM_PORTS-1:0] i_ing_evt,
+  input  logic                     i_cfg_ur,
+  input  logic     [     CELL_W:0] i_free_count,
+  input  logic     [NUM_PORTS-1:0] i_link_up,
+  output logic     [NUM_PORTS-1:0] o_link_enable,
 
   // Link-down flush
-  input  logic [NUM_PORTS-1:0]                   i_ur_valid,
-  output logic [NUM_PORTS-1:0]                   o_ur_ready,
+  input  logic    [NUM_PORTS-1:0]                i_ur_valid,
+  output logic    [NUM_PORTS-1:0]                o_ur_ready,
   input  ur_req_t [NUM_PORTS-1:0]                i_ur,
-  input  logic [NUM_PORTS-1:0]                   i_drop_valid,
-  input  logic [NUM_PORTS-1:0][1:0]              i_drop_cls,
-  output logic [NUM_PORTS-1:0]                   o_flush,
-  input  logic [NUM_PORTS-1:0]                   i_egr_idle,
-  input  logic [NUM_PORTS-1:0]                   i_port_empty,
-  input  logic [NUM_PORTS-1:0]                   i_ing_busy,
-  input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]    i_ing_route_up,
-  input  logic [NUM_PORTS-1:0]                   i_rx_idle,
-  output logic [NUM_PORTS-1:0]                   o_fc_restart,
+  input  logic    [NUM_PORTS-1:0]                i_drop_valid,
+  input  logic    [NUM_PORTS-1:0][          1:0] i_drop_cls,
+  output logic    [NUM_PORTS-1:0]                o_flush,
+  input  logic    [NUM_PORTS-1:0]                i_egr_idle,
+  input  logic    [NUM_PORTS-1:0]                i_port_empty,
+  input  logic    [NUM_PORTS-1:0]                i_ing_busy,
+  input  logic    [NUM_PORTS-1:0][NUM_PORTS-1:0] i_ing_route_up,
+  input  logic    [NUM_PORTS-1:0]                i_rx_idle,
+  output logic    [NUM_PORTS-1:0]                o_fc_restart,
 
   // Error controls, status and counters
-  input  bridge_err_cfg_t [NUM_PORTS-1:0]        i_err_cfg,
-  output bridge_err_set_t [NUM_PORTS-1:0]        o_err_set,
-  output err_cnt_t [NUM_PORTS-1:0]               o_err_cnt,
+  input  bridge_err_cfg_t [NUM_PORTS-1:0] i_err_cfg,
+  output bridge_err_set_t [NUM_PORTS-1:0] o_err_set,
+  output err_cnt_t        [NUM_PORTS-1:0] o_err_cnt,
 
   // Port services messages
-  input  logic                                   i_svc_msg_valid,
-  output logic                                   o_svc_msg_ready,
-  input  msg_gen_t                               i_svc_msg
+  input  logic     i_svc_msg_valid,
+  output logic     o_svc_msg_ready,
+  input  msg_gen_t i_svc_msg
 );
 
   // ===========================================================================
@@ -89,23 +89,23 @@ module csw_err
   end
 
   csw_err_flush #(
-    .PORTS (NUM_PORTS)
+    .PORTS(NUM_PORTS)
   ) u_flush (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_link_up      (i_link_up),
-    .i_link_disable (link_disable),
-    .o_link_enable  (o_link_enable),
-    .o_flush        (o_flush),
-    .o_ur_open      (ur_open),
-    .i_ur_busy      (ur_busy),
-    .i_enq_busy     (enq_busy),
-    .i_egr_idle     (i_egr_idle),
-    .i_port_empty   (i_port_empty),
-    .i_ing_busy     (i_ing_busy),
-    .i_ing_route_up (i_ing_route_up),
-    .i_rx_idle      (i_rx_idle),
-    .o_fc_restart   (o_fc_restart)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_link_up     (i_link_up),
+    .i_link_disable(link_disable),
+    .o_link_enable (o_link_enable),
+    .o_flush       (o_flush),
+    .o_ur_open     (ur_open),
+    .i_ur_busy     (ur_busy),
+    .i_enq_busy    (enq_busy),
+    .i_egr_idle    (i_egr_idle),
+    .i_port_empty  (i_port_empty),
+    .i_ing_busy    (i_ing_busy),
+    .i_ing_route_up(i_ing_route_up),
+    .i_rx_idle     (i_rx_idle),
+    .o_fc_restart  (o_fc_restart)
   );
 
   // ===========================================================================
@@ -119,37 +119,37 @@ module csw_err
   msg_gen_t rep_msg;
 
   csw_err_writer u_writer (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_cpl_valid     (i_cpl_valid),
-    .o_cpl_ready     (o_cpl_ready),
-    .i_cpl           (i_cpl),
-    .i_ur_valid      (i_ur_valid),
-    .i_ur_open       (ur_open),
-    .o_ur_ready      (o_ur_ready),
-    .i_ur            (i_ur),
-    .i_err_cfg       (i_err_cfg),
-    .o_ur_busy       (ur_busy),
-    .o_flush_ur      (flush_ur),
-    .i_msg_valid     (msg_valid),
-    .o_msg_ready     (msg_ready),
-    .i_msg           (msg),
-    .i_pre_cell      (i_pre_cell),
-    .i_pre_valid     (i_pre_valid),
-    .o_wr_req        (o_wr_req),
-    .o_wr_cell       (o_wr_cell),
-    .o_wr_data       (o_wr_data),
-    .o_wr_link       (o_wr_link),
-    .o_wr_pop        (o_wr_pop),
-    .i_wr_gnt        (i_wr_gnt),
-    .o_enq_valid     (o_enq_valid),
-    .i_enq_ready     (i_enq_ready),
-    .o_enq_port      (o_enq_port),
-    .o_enq_cls       (o_enq_cls),
-    .o_enq_desc      (o_enq_desc),
-    .i_egr_ret_valid (i_egr_ret_valid),
-    .i_egr_ret_src   (i_egr_ret_src),
-    .i_egr_ret_data  (i_egr_ret_data)
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_cpl_valid    (i_cpl_valid),
+    .o_cpl_ready    (o_cpl_ready),
+    .i_cpl          (i_cpl),
+    .i_ur_valid     (i_ur_valid),
+    .i_ur_open      (ur_open),
+    .o_ur_ready     (o_ur_ready),
+    .i_ur           (i_ur),
+    .i_err_cfg      (i_err_cfg),
+    .o_ur_busy      (ur_busy),
+    .o_flush_ur     (flush_ur),
+    .i_msg_valid    (msg_valid),
+    .o_msg_ready    (msg_ready),
+    .i_msg          (msg),
+    .i_pre_cell     (i_pre_cell),
+    .i_pre_valid    (i_pre_valid),
+    .o_wr_req       (o_wr_req),
+    .o_wr_cell      (o_wr_cell),
+    .o_wr_data      (o_wr_data),
+    .o_wr_link      (o_wr_link),
+    .o_wr_pop       (o_wr_pop),
+    .i_wr_gnt       (i_wr_gnt),
+    .o_enq_valid    (o_enq_valid),
+    .i_enq_ready    (i_enq_ready),
+    .o_enq_port     (o_enq_port),
+    .o_enq_cls      (o_enq_cls),
+    .o_enq_desc     (o_enq_desc),
+    .i_egr_ret_valid(i_egr_ret_valid),
+    .i_egr_ret_src  (i_egr_ret_src),
+    .i_egr_ret_data (i_egr_ret_data)
   );
 
   // ===========================================================================
@@ -158,9 +158,9 @@ module csw_err
   // A UR answered by the configuration space counts as a UR of port 0. It
   // waits for a cycle without an ingress 0 event, so each port's events stay
   // one-hot; requests are at least three cycles apart, so one flag is enough.
-  logic                         cfg_ur_pend_r;
-  logic                         cfg_ur_take;
-  ing_evt_t [NUM_PORTS-1:0]     report_evt;
+  logic                     cfg_ur_pend_r;
+  logic                     cfg_ur_take;
+  ing_evt_t [NUM_PORTS-1:0] report_evt;
 
   assign cfg_ur_take = (i_cfg_ur || cfg_ur_pend_r) && (i_ing_evt[0] == '0);
 
@@ -178,19 +178,19 @@ module csw_err
   end
 
   csw_err_report u_report (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_sticky_rst_n (i_sticky_rst_n),
-    .i_ing_evt      (report_evt),
-    .i_drop_valid   (i_drop_valid),
-    .i_drop_cls     (i_drop_cls),
-    .i_flush_ur     (flush_ur),
-    .i_err_cfg      (i_err_cfg),
-    .o_err_set      (o_err_set),
-    .o_err_cnt      (o_err_cnt),
-    .o_msg_valid    (rep_msg_valid),
-    .i_msg_ready    (rep_msg_ready),
-    .o_msg          (rep_msg)
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_sticky_rst_n(i_sticky_rst_n),
+    .i_ing_evt     (report_evt),
+    .i_drop_valid  (i_drop_valid),
+    .i_drop_cls    (i_drop_cls),
+    .i_flush_ur    (flush_ur),
+    .i_err_cfg     (i_err_cfg),
+    .o_err_set     (o_err_set),
+    .o_err_cnt     (o_err_cnt),
+    .o_msg_valid   (rep_msg_valid),
+    .i_msg_ready   (rep_msg_ready),
+    .o_msg         (rep_msg)
   );
 
   // ===========================================================================
@@ -202,8 +202,8 @@ module csw_err
   logic pick_svc;
   logic turn_svc_r;
 
-  assign pick_svc        = i_svc_msg_valid && (!rep_msg_valid || turn_svc_r);
-  assign msg_valid       = i_svc_msg_valid || rep_msg_valid;
+  assign pick_svc  = i_svc_msg_valid && (!rep_msg_valid || turn_svc_r);
+  assign msg_valid = i_svc_msg_valid || rep_msg_valid;
 
   // Error messages carry no data, so the data dword always comes from the
   // port services and the writer ignores it without with_data
@@ -238,23 +238,32 @@ module csw_err
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_no_disc : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_disc_valid);
-  a_link_enable_reset : assert property (@(posedge i_clk)
-    !i_rst_n |-> o_link_enable == '0);
-  a_cfg_ur_spaced : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cfg_ur |-> !cfg_ur_pend_r);
-  a_rep_msg_no_data : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rep_msg_valid |-> !rep_msg.with_data);
-  a_svc_msg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_svc_msg_valid && !o_svc_msg_ready |=> i_svc_msg_valid && $stable(i_svc_msg));
-  a_svc_msg_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_svc_msg_valid |-> !$isunknown(i_svc_msg));
-  a_msg_pick_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    msg_valid && !msg_ready |=> $stable(pick_svc));
-  a_msg_turns : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_disc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_disc_valid);
+  a_link_enable_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> o_link_enable == '0);
+  a_cfg_ur_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cfg_ur |-> !cfg_ur_pend_r);
+  a_rep_msg_no_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rep_msg_valid |-> !rep_msg.with_data);
+  a_svc_msg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_svc_msg_valid && !o_svc_msg_ready |=> i_svc_msg_valid && $stable(
+      i_svc_msg
+  ));
+  a_svc_msg_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_svc_msg_valid |-> !$isunknown(
+      i_svc_msg
+  ));
+  a_msg_pick_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) msg_valid && !msg_ready |=> $stable(
+      pick_svc
+  ));
+  a_msg_turns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     msg_ready && pick_svc ##1 rep_msg_valid |-> !pick_svc);
-  a_msg_turns_back : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_msg_turns_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rep_msg_ready && rep_msg_valid ##1 i_svc_msg_valid |-> pick_svc);
 `endif
 

@@ -7,18 +7,18 @@ module csw_err_flush
 #(
   parameter int PORTS = NUM_PORTS
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic [PORTS-1:0]            i_link_up,
-  input  logic [PORTS-1:0]            i_link_disable,
-  output logic [PORTS-1:0]            o_link_enable,
+  input  logic [PORTS-1:0] i_link_up,
+  input  logic [PORTS-1:0] i_link_disable,
+  output logic [PORTS-1:0] o_link_enable,
 
   // Flush of each downstream port
-  output logic [PORTS-1:0]            o_flush,
-  output logic [PORTS-1:1]            o_ur_open,
-  input  logic [PORTS-1:0]            i_ur_busy,
-  input  logic [PORTS-1:0]            i_enq_busy,
+  output logic [PORTS-1:0] o_flush,
+  output logic [PORTS-1:1] o_ur_open,
+  input  logic [PORTS-1:0] i_ur_busy,
+  input  logic [PORTS-1:0] i_enq_busy,
 
   // End condition
   input  logic [PORTS-1:0]            i_egr_idle,
@@ -82,7 +82,7 @@ module csw_err_flush
     end
 
     // Link Disable while the link is up flushes as a link-down does
-    assign fall     = link_up_r && (!i_link_up[n] || i_link_disable[n]);
+    assign fall = link_up_r && (!i_link_up[n] || i_link_disable[n]);
     assign idle_now = !i_link_up[n] && !i_ing_busy[n];
 
     // The link must be down as well, because a disabled link may still be
@@ -140,20 +140,30 @@ module csw_err_flush
   // ===========================================================================
 `ifndef SYNTHESIS
   for (genvar n = 1; n < PORTS; n++) begin : g_chk
-    a_enable_low_in_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_flush[n] |-> !o_link_enable[n]);
-    a_restart_on_end : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_fc_restart[n] |-> $past(o_flush[n] && !i_link_up[n] && !routed_up[n] && i_port_empty[n]
+    a_enable_low_in_flush :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush[n] |-> !o_link_enable[n]);
+    a_restart_on_end :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fc_restart[n] |-> $past(
+        o_flush[n] && !i_link_up[n] && !routed_up[n] && i_port_empty[n]
                                 && i_egr_idle[n] && !i_ur_busy[n] && !i_enq_busy[n]
-                                && i_rx_idle[n] && seen_idle[n]));
-    a_restart_leaves_flush : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                && i_rx_idle[n] && seen_idle[n]
+    ));
+    a_restart_leaves_flush :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_fc_restart[n] |-> !o_flush[n] && !o_link_enable[n]);
-    a_enable_disabled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_link_disable[n]) |-> !o_link_enable[n]);
-    a_ur_after_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_enable_disabled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_link_disable[n]
+    ) |-> !o_link_enable[n]);
+    a_ur_after_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ur_open[n] |-> o_flush[n] && seen_idle[n]);
-    a_flush_on_fall : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(o_link_enable[n]) && $fell(i_link_up[n]) |=> o_flush[n]);
+    a_flush_on_fall :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        o_link_enable[n]
+    ) && $fell(
+        i_link_up[n]
+    ) |=> o_flush[n]);
   end
 `endif
 

@@ -5,41 +5,41 @@
 module csw_err_report
   import csw_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
-  input  logic                                   i_sticky_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_sticky_rst_n,
 
   // Events
-  input  ing_evt_t [NUM_PORTS-1:0]               i_ing_evt,
-  input  logic [NUM_PORTS-1:0]                   i_drop_valid,
-  input  logic [NUM_PORTS-1:0][1:0]              i_drop_cls,
-  input  logic [NUM_PORTS-1:0]                   i_flush_ur,
+  input ing_evt_t [NUM_PORTS-1:0]      i_ing_evt,
+  input logic     [NUM_PORTS-1:0]      i_drop_valid,
+  input logic     [NUM_PORTS-1:0][1:0] i_drop_cls,
+  input logic     [NUM_PORTS-1:0]      i_flush_ur,
 
   // Bridges
-  input  bridge_err_cfg_t [NUM_PORTS-1:0]        i_err_cfg,
-  output bridge_err_set_t [NUM_PORTS-1:0]        o_err_set,
-  output err_cnt_t [NUM_PORTS-1:0]               o_err_cnt,
+  input  bridge_err_cfg_t [NUM_PORTS-1:0] i_err_cfg,
+  output bridge_err_set_t [NUM_PORTS-1:0] o_err_set,
+  output err_cnt_t        [NUM_PORTS-1:0] o_err_cnt,
 
   // Messages to the local writer
-  output logic                                   o_msg_valid,
-  input  logic                                   i_msg_ready,
-  output msg_gen_t                               o_msg
+  output logic     o_msg_valid,
+  input  logic     i_msg_ready,
+  output msg_gen_t o_msg
 );
 
   // Severities, also the bit order of the pending flags
-  localparam int NUM_SEV      = 3;
-  localparam int SEV_COR      = 0;
+  localparam int NUM_SEV = 3;
+  localparam int SEV_COR = 0;
   localparam int SEV_NONFATAL = 1;
-  localparam int SEV_FATAL    = 2;
+  localparam int SEV_FATAL = 2;
 
   // Register bits set by the events
-  localparam int DEV_COR      = 0;
+  localparam int DEV_COR = 0;
   localparam int DEV_NONFATAL = 1;
-  localparam int DEV_FATAL    = 2;
-  localparam int DEV_UR       = 3;
+  localparam int DEV_FATAL = 2;
+  localparam int DEV_UR = 3;
   localparam int ST_MASTER_PE = 8;
-  localparam int ST_SIG_SERR  = 14;
-  localparam int ST_RCV_SERR  = 14;
+  localparam int ST_SIG_SERR = 14;
+  localparam int ST_RCV_SERR = 14;
   localparam int ST_DETECT_PE = 15;
 
   localparam logic [ERR_CNT_W-1:0] CNT_MAX = '1;
@@ -63,10 +63,10 @@ module csw_err_report
   logic [NUM_PORTS-1:0][NUM_SEV-1:0] send;
   logic [NUM_PORTS-1:0][NUM_SEV-1:0] pend_r;
   logic                              msg_valid_r;
-  logic [PORT_W-1:0]                 msg_bridge_r;
-  logic [1:0]                        msg_sev_r;
-  logic [7:0]                        msg_bus_r;
-  logic [15:0]                       msg_req_id;
+  logic [   PORT_W-1:0]              msg_bridge_r;
+  logic [          1:0]              msg_sev_r;
+  logic [          7:0]              msg_bus_r;
+  logic [         15:0]              msg_req_id;
   logic                              msg_fire;
 
   // ===========================================================================
@@ -90,19 +90,18 @@ module csw_err_report
     assign unused_cfg = (^cfg.bdf) ^ cfg.bc_serr_en ^ cfg.link_disable;
 
     // Message requests under the enables
-    assign send[b][SEV_FATAL]    = fatal_evt && (cfg.fatal_rep_en || cfg.serr_en);
+    assign send[b][SEV_FATAL] = fatal_evt && (cfg.fatal_rep_en || cfg.serr_en);
     assign send[b][SEV_NONFATAL] = evt.ur_posted && cfg.ur_rep_en
                                    && (cfg.nonfatal_rep_en || cfg.serr_en);
-    assign send[b][SEV_COR]      = cfg.cor_rep_en
-                                   && (evt.cpl_drop || (evt.ur_np && cfg.ur_rep_en));
+    assign send[b][SEV_COR] = cfg.cor_rep_en && (evt.cpl_drop || (evt.ur_np && cfg.ur_rep_en));
 
     always_comb begin
       o_err_set[b] = '0;
 
-      o_err_set[b].dev_status[DEV_COR]      = evt.ur_np || evt.cpl_drop;
+      o_err_set[b].dev_status[DEV_COR] = evt.ur_np || evt.cpl_drop;
       o_err_set[b].dev_status[DEV_NONFATAL] = evt.ur_posted;
-      o_err_set[b].dev_status[DEV_FATAL]    = fatal_evt;
-      o_err_set[b].dev_status[DEV_UR]       = evt.ur_np || evt.ur_posted;
+      o_err_set[b].dev_status[DEV_FATAL] = fatal_evt;
+      o_err_set[b].dev_status[DEV_UR] = evt.ur_np || evt.ur_posted;
 
       o_err_set[b].status[ST_SIG_SERR] = cfg.serr_en
                                          && (send[b][SEV_FATAL] || send[b][SEV_NONFATAL]);
@@ -144,13 +143,13 @@ module csw_err_report
     logic [ERR_CNT_W-1:0] malformed_r;
     logic [ERR_CNT_W-1:0] unsupported_r;
     logic [ERR_CNT_W-1:0] err_pick;
-    logic [ERR_CNT_W:0]   err_sum;
+    logic [  ERR_CNT_W:0] err_sum;
 
     assign fatal_evt = i_ing_evt[b].malformed || i_ing_evt[b].overflow;
     assign err_evt   = fatal_evt || i_ing_evt[b].ur_np || i_ing_evt[b].ur_posted
                        || i_ing_evt[b].cpl_drop;
-    assign err_pick  = fatal_evt ? malformed_r : unsupported_r;
-    assign err_sum   = bump(err_pick);
+    assign err_pick = fatal_evt ? malformed_r : unsupported_r;
+    assign err_sum = bump(err_pick);
 
     always_ff @(posedge i_clk) begin
       if (!i_sticky_rst_n) begin
@@ -171,14 +170,14 @@ module csw_err_report
     // Port 0 has no flush, so its flush counts are constant zero
     if (b == 0) begin : g_no_flush
       logic unused_flush;
-      assign unused_flush              = i_drop_valid[b] ^ i_flush_ur[b];
-      assign o_err_cnt[b].flush_drop   = '0;
-      assign o_err_cnt[b].flush_ur     = '0;
+      assign unused_flush            = i_drop_valid[b] ^ i_flush_ur[b];
+      assign o_err_cnt[b].flush_drop = '0;
+      assign o_err_cnt[b].flush_ur   = '0;
     end else begin : g_flush
       logic [ERR_CNT_W-1:0] drop_r;
       logic [ERR_CNT_W-1:0] ur_r;
-      logic [ERR_CNT_W:0]   drop_sum;
-      logic [ERR_CNT_W:0]   ur_sum;
+      logic [  ERR_CNT_W:0] drop_sum;
+      logic [  ERR_CNT_W:0] ur_sum;
 
       assign drop_sum = bump(drop_r);
       assign ur_sum   = bump(ur_r);
@@ -214,9 +213,9 @@ module csw_err_report
   // the offer holds until it is taken.
   logic [NUM_PORTS-1:0] any_pend;
   logic                 pick_valid;
-  logic [PORT_W-1:0]    pick_bridge;
-  logic [1:0]           pick_sev;
-  logic [2:0]           pick_flags;
+  logic [   PORT_W-1:0] pick_bridge;
+  logic [          1:0] pick_sev;
+  logic [          2:0] pick_flags;
   logic [NUM_PORTS-1:0] later;
 
   always_comb begin
@@ -314,30 +313,47 @@ module csw_err_report
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_msg_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_msg_valid && !i_msg_ready |=> o_msg_valid && $stable(o_msg));
-  a_msg_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_msg_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_msg_valid && !i_msg_ready |=> o_msg_valid && $stable(
+      o_msg
+  ));
+  a_msg_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_msg_valid |-> pend_r[msg_bridge_r][msg_sev_r]);
-  a_msg_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_msg_valid |-> !$isunknown(o_msg) && (msg_sev_r != 2'd3));
-  a_bridge_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    msg_bridge_r < PORT_W'(NUM_PORTS));
-  a_offer_when_pending : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_msg_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_msg_valid |-> !$isunknown(
+      o_msg
+  ) && (msg_sev_r != 2'd3));
+  a_bridge_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) msg_bridge_r < PORT_W'(NUM_PORTS));
+  a_offer_when_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_msg_valid && (pend_r != '0) |=> o_msg_valid);
-  a_no_flush_port0 : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_no_flush_port0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_drop_valid[0] && !i_flush_ur[0] && !i_ing_evt[0].sys_err_rx);
 
   for (genvar b = 0; b < NUM_PORTS; b++) begin : g_chk
-    a_evt_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(i_ing_evt[b]));
-    a_evt_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !$isunknown({i_ing_evt[b], i_drop_valid[b], i_flush_ur[b]}));
-    a_cnt_rises : assert property (@(posedge i_clk) disable iff (!i_sticky_rst_n)
-      i_sticky_rst_n |=> (o_err_cnt[b].malformed >= $past(o_err_cnt[b].malformed))
-                         && (o_err_cnt[b].unsupported >= $past(o_err_cnt[b].unsupported))
-                         && (o_err_cnt[b].flush_drop >= $past(o_err_cnt[b].flush_drop))
-                         && (o_err_cnt[b].flush_ur >= $past(o_err_cnt[b].flush_ur)));
-    a_cnt_saturates : assert property (@(posedge i_clk) disable iff (!i_sticky_rst_n)
+    a_evt_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_ing_evt[b]));
+    a_evt_known :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        {i_ing_evt[b], i_drop_valid[b], i_flush_ur[b]}
+    ));
+    a_cnt_rises :
+    assert property (@(posedge i_clk) disable iff (!i_sticky_rst_n)
+      i_sticky_rst_n |=> (o_err_cnt[b].malformed >= $past(
+        o_err_cnt[b].malformed
+    )) && (o_err_cnt[b].unsupported >= $past(
+        o_err_cnt[b].unsupported
+    )) && (o_err_cnt[b].flush_drop >= $past(
+        o_err_cnt[b].flush_drop
+    )) && (o_err_cnt[b].flush_ur >= $past(
+        o_err_cnt[b].flush_ur
+    )));
+    a_cnt_saturates :
+    assert property (@(posedge i_clk) disable iff (!i_sticky_rst_n)
       (o_err_cnt[b].malformed == CNT_MAX) |=> (o_err_cnt[b].malformed == CNT_MAX));
   end
 `endif

@@ -7,58 +7,58 @@ module csw_err_writer
 #(
   parameter int LOCAL_CELLS = 8
 ) (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Configuration completions, written in place
-  input  logic                                   i_cpl_valid,
-  output logic                                   o_cpl_ready,
-  input  cpl_gen_t                               i_cpl,
+  input  logic     i_cpl_valid,
+  output logic     o_cpl_ready,
+  input  cpl_gen_t i_cpl,
 
   // Flush UR completions, written in place
-  input  logic [NUM_PORTS-1:0]                   i_ur_valid,
-  input  logic [NUM_PORTS-1:1]                   i_ur_open,
-  output logic [NUM_PORTS-1:0]                   o_ur_ready,
-  input  ur_req_t [NUM_PORTS-1:0]                i_ur,
-  input  bridge_err_cfg_t [NUM_PORTS-1:0]        i_err_cfg,
-  output logic [NUM_PORTS-1:0]                   o_ur_busy,
-  output logic [NUM_PORTS-1:0]                   o_flush_ur,
+  input  logic            [NUM_PORTS-1:0] i_ur_valid,
+  input  logic            [NUM_PORTS-1:1] i_ur_open,
+  output logic            [NUM_PORTS-1:0] o_ur_ready,
+  input  ur_req_t         [NUM_PORTS-1:0] i_ur,
+  input  bridge_err_cfg_t [NUM_PORTS-1:0] i_err_cfg,
+  output logic            [NUM_PORTS-1:0] o_ur_busy,
+  output logic            [NUM_PORTS-1:0] o_flush_ur,
 
   // Messages, written into a new cell
-  input  logic                                   i_msg_valid,
-  output logic                                   o_msg_ready,
-  input  msg_gen_t                               i_msg,
+  input  logic     i_msg_valid,
+  output logic     o_msg_ready,
+  input  msg_gen_t i_msg,
 
   // Cell writer
-  input  logic [PREALLOC-1:0][CELL_W-1:0]        i_pre_cell,
-  input  logic                                   i_pre_valid,
-  output logic                                   o_wr_req,
-  output logic [CELL_W-1:0]                      o_wr_cell,
-  output logic [CELL_BITS-1:0]                   o_wr_data,
-  output link_t                                  o_wr_link,
-  output logic                                   o_wr_pop,
-  input  logic                                   i_wr_gnt,
+  input  logic  [ PREALLOC-1:0][CELL_W-1:0] i_pre_cell,
+  input  logic                              i_pre_valid,
+  output logic                              o_wr_req,
+  output logic  [   CELL_W-1:0]             o_wr_cell,
+  output logic  [CELL_BITS-1:0]             o_wr_data,
+  output link_t                             o_wr_link,
+  output logic                              o_wr_pop,
+  input  logic                              i_wr_gnt,
 
   // Enqueue
-  output logic                                   o_enq_valid,
-  input  logic                                   i_enq_ready,
-  output logic [PORT_W-1:0]                      o_enq_port,
-  output logic [1:0]                             o_enq_cls,
-  output desc_t                                  o_enq_desc,
+  output logic               o_enq_valid,
+  input  logic               i_enq_ready,
+  output logic  [PORT_W-1:0] o_enq_port,
+  output logic  [       1:0] o_enq_cls,
+  output desc_t              o_enq_desc,
 
   // Departures of local cells
-  input  logic [NUM_PORTS-1:0]                   i_egr_ret_valid,
-  input  logic [NUM_PORTS-1:0][SRC_W-1:0]        i_egr_ret_src,
-  input  logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0]  i_egr_ret_data
+  input logic [NUM_PORTS-1:0]                  i_egr_ret_valid,
+  input logic [NUM_PORTS-1:0][      SRC_W-1:0] i_egr_ret_src,
+  input logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0] i_egr_ret_data
 );
 
   localparam int CPL_HDR_DW = 3;
   localparam int MSG_HDR_DW = 4;
-  localparam int REQ_N      = NUM_PORTS + 1;       // completion, UR of ports 1 up, message
-  localparam int REQ_MSG    = NUM_PORTS;
-  localparam int USED_W     = $clog2(LOCAL_CELLS + 1);
-  localparam int RET_W      = $clog2(NUM_PORTS + 1);
-  localparam int JOB_W      = $clog2(REQ_N);
+  localparam int REQ_N = NUM_PORTS + 1;  // completion, UR of ports 1 up, message
+  localparam int REQ_MSG = NUM_PORTS;
+  localparam int USED_W = $clog2(LOCAL_CELLS + 1);
+  localparam int RET_W = $clog2(NUM_PORTS + 1);
+  localparam int JOB_W = $clog2(REQ_N);
 
   // ===========================================================================
   // Request arbitration
@@ -72,21 +72,21 @@ module csw_err_writer
     S_ENQ   = 2'd2
   } state_e;
 
-  state_e            state_r;
-  logic [JOB_W-1:0]  job_r;
-  logic [USED_W-1:0] used_r;
-  logic              cell_free;
-  logic [REQ_N-1:0]  req;
-  logic [REQ_N-1:0]  prio;
-  logic [REQ_N-1:0]  req_high;
-  logic [REQ_N-1:0]  req_pick;
-  logic [REQ_N-1:0]  gnt;
-  logic              accept;
-  logic              done;
-  logic [JOB_W-1:0]  gnt_index;
-  logic [REQ_N-1:0]  job_hot;
+  state_e              state_r;
+  logic   [ JOB_W-1:0] job_r;
+  logic   [USED_W-1:0] used_r;
+  logic                cell_free;
+  logic   [ REQ_N-1:0] req;
+  logic   [ REQ_N-1:0] prio;
+  logic   [ REQ_N-1:0] req_high;
+  logic   [ REQ_N-1:0] req_pick;
+  logic   [ REQ_N-1:0] gnt;
+  logic                accept;
+  logic                done;
+  logic   [ JOB_W-1:0] gnt_index;
+  logic   [ REQ_N-1:0] job_hot;
 
-  assign cell_free = (used_r != USED_W'(LOCAL_CELLS)) && i_pre_valid;
+  assign cell_free    = (used_r != USED_W'(LOCAL_CELLS)) && i_pre_valid;
 
   assign req[0]       = i_cpl_valid;
   assign req[REQ_MSG] = i_msg_valid && cell_free;
@@ -142,14 +142,14 @@ module csw_err_writer
   // The Completer ID of a flush UR names its bridge. A bus number write can
   // land while the UR waits for the store, so the bus is taken at the grant.
   // The device and function are constants of the port.
-  logic              msg_job;
-  logic              ur_job;
-  logic [7:0]        gnt_bus;
-  logic [7:0]        ur_bus_r;
-  logic [CELL_W-1:0] msg_cell_r;
-  cpl_gen_t          job;
-  ur_req_t           ur_pick;
-  logic [PORT_W-1:0] ur_port;
+  logic                  msg_job;
+  logic                  ur_job;
+  logic     [       7:0] gnt_bus;
+  logic     [       7:0] ur_bus_r;
+  logic     [CELL_W-1:0] msg_cell_r;
+  cpl_gen_t              job;
+  ur_req_t               ur_pick;
+  logic     [PORT_W-1:0] ur_port;
 
   assign msg_job = job_hot[REQ_MSG];
   assign ur_job  = !job_hot[0] && !msg_job;
@@ -246,57 +246,65 @@ module csw_err_writer
   logic [31:0] msg_dw0;
   logic [31:0] msg_dw1;
 
-  assign cpl_dw0 = {job.with_data ? FMT_3DW_DATA : FMT_3DW,
-                    TYPE_CPL,
-                    1'b0,                                   // T9
-                    job.tc,
-                    1'b0,                                   // T8
-                    job.attr[2],                            // IDO
-                    1'b0,                                   // LN
-                    1'b0,                                   // TH
-                    1'b0,                                   // TD
-                    1'b0,                                   // EP
-                    job.attr[1:0],                          // RO, NS
-                    2'b00,                                  // AT
-                    job.with_data ? 10'd1 : 10'd0};
+  assign cpl_dw0 = {
+    job.with_data ? FMT_3DW_DATA : FMT_3DW,
+    TYPE_CPL,
+    1'b0,  // T9
+    job.tc,
+    1'b0,  // T8
+    job.attr[2],  // IDO
+    1'b0,  // LN
+    1'b0,  // TH
+    1'b0,  // TD
+    1'b0,  // EP
+    job.attr[1:0],  // RO, NS
+    2'b00,  // AT
+    job.with_data ? 10'd1 : 10'd0
+  };
   assign cpl_dw1 = {job.cpl_id, job.status, 1'b0, job.byte_count};
   assign cpl_dw2 = {job.req_id, job.tag, 1'b0, job.lower_addr};
 
   // TC 0, no attributes, Tag 0, Length 1 for a MsgD and 0 for a Msg
-  assign msg_dw0 = {job.with_data ? FMT_4DW_DATA : FMT_4DW,
-                    TYPE_MSG_HI,
-                    i_msg.routing,
-                    14'h0000,
-                    job.with_data ? 10'd1 : 10'd0};
+  assign msg_dw0 = {
+    job.with_data ? FMT_4DW_DATA : FMT_4DW,
+    TYPE_MSG_HI,
+    i_msg.routing,
+    14'h0000,
+    job.with_data ? 10'd1 : 10'd0
+  };
   assign msg_dw1 = {job.req_id, 8'h00, i_msg.code};
 
   // ===========================================================================
   // Cell write
   // ===========================================================================
-  assign o_wr_req  = (state_r == S_WRITE);
-  assign o_wr_pop  = (state_r == S_WRITE) && msg_job;
+  assign o_wr_req = (state_r == S_WRITE);
+  assign o_wr_pop = (state_r == S_WRITE) && msg_job;
   assign o_wr_cell = msg_job ? i_pre_cell[0] : job.head_cell;
 
   always_comb begin
     if (msg_job) begin
-      o_wr_data = {{(CELL_DW - MSG_HDR_DW - 1) * 32{1'b0}},
-                   job.with_data ? job.data : 32'h0000_0000,
-                   32'h0000_0000,
-                   32'h0000_0000,
-                   wire_order(msg_dw1),
-                   wire_order(msg_dw0)};
+      o_wr_data = {
+        {(CELL_DW - MSG_HDR_DW - 1) * 32{1'b0}},
+        job.with_data ? job.data : 32'h0000_0000,
+        32'h0000_0000,
+        32'h0000_0000,
+        wire_order(msg_dw1),
+        wire_order(msg_dw0)
+      };
     end else begin
-      o_wr_data = {{(CELL_DW - CPL_HDR_DW - 1) * 32{1'b0}},
-                   job.with_data ? job.data : 32'h0000_0000,
-                   wire_order(cpl_dw2),
-                   wire_order(cpl_dw1),
-                   wire_order(cpl_dw0)};
+      o_wr_data = {
+        {(CELL_DW - CPL_HDR_DW - 1) * 32{1'b0}},
+        job.with_data ? job.data : 32'h0000_0000,
+        wire_order(cpl_dw2),
+        wire_order(cpl_dw1),
+        wire_order(cpl_dw0)
+      };
     end
   end
 
   always_comb begin
-    o_wr_link          = '0;
-    o_wr_link.last     = 1'b1;
+    o_wr_link = '0;
+    o_wr_link.last = 1'b1;
     o_wr_link.dw_count = msg_job ? (job.with_data ? 4'(MSG_HDR_DW + 1) : 4'(MSG_HDR_DW))
                        : (job.with_data ? 4'(CPL_HDR_DW + 1) : 4'(CPL_HDR_DW));
   end
@@ -336,7 +344,7 @@ module csw_err_writer
   // the egress departure that names the local writer. Broadcast copies
   // return with their own source and are not counted here.
   logic [NUM_PORTS-1:0] local_ret;
-  logic [RET_W-1:0]     ret_count;
+  logic [    RET_W-1:0] ret_count;
   logic                 take_cell;
 
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_ret
@@ -374,62 +382,100 @@ module csw_err_writer
     end
   end
 
-  a_cpl_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cpl_valid && !o_cpl_ready |=> i_cpl_valid && $stable(i_cpl));
-  a_cpl_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cpl_valid |-> !$isunknown(i_cpl));
-  a_cpl_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cpl_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cpl_valid && !o_cpl_ready |=> i_cpl_valid && $stable(
+      i_cpl
+  ));
+  a_cpl_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cpl_valid |-> !$isunknown(i_cpl));
+  a_cpl_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cpl_valid |-> i_cpl.port < PORT_W'(NUM_PORTS));
-  a_msg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_msg_valid && !o_msg_ready |=> i_msg_valid && $stable({i_msg.port, i_msg.routing, i_msg.code,
-                                                            i_msg.req_id, i_msg.with_data}));
-  a_msg_data_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_msg_valid && !o_msg_ready && i_msg.with_data |=> $stable(i_msg.data));
-  a_msg_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_msg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_msg_valid && !o_msg_ready |=> i_msg_valid && $stable(
+      {i_msg.port, i_msg.routing, i_msg.code, i_msg.req_id, i_msg.with_data}
+  ));
+  a_msg_data_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_msg_valid && !o_msg_ready && i_msg.with_data |=> $stable(
+      i_msg.data
+  ));
+  a_msg_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_msg_valid |-> i_msg.port < PORT_W'(NUM_PORTS));
-  a_msg_known : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_msg_valid |-> !$isunknown({i_msg.port, i_msg.routing, i_msg.code, i_msg.with_data}));
-  a_one_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(gnt));
-  a_job_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    job_r < JOB_W'(REQ_N));
-  a_job_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_msg_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_valid |-> !$isunknown(
+      {i_msg.port, i_msg.routing, i_msg.code, i_msg.with_data}
+  ));
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(gnt));
+  a_job_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_r < JOB_W'(REQ_N));
+  a_job_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r != S_IDLE) |-> (job_hot[0] && i_cpl_valid) || (msg_job && i_msg_valid)
                             || ((i_ur_valid & job_hot[NUM_PORTS-1:0]) != '0));
-  a_ready_at_enqueue : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ready_at_enqueue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_cpl_ready || o_msg_ready || (o_ur_ready != '0)) |-> o_enq_valid && i_enq_ready);
-  a_wr_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_req && !i_wr_gnt |=> o_wr_req && $stable(o_wr_cell) && $stable(o_wr_data)
-                              && $stable(o_wr_link) && $stable(o_wr_pop));
-  a_gnt_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_gnt |-> o_wr_req);
-  a_pop_has_cell : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_pop |-> i_pre_valid);
-  a_enq_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(o_enq_port) && $stable(o_enq_desc)
-                                   && $stable(o_enq_cls));
-  a_enq_after_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(o_enq_valid) |-> $past(o_wr_req && i_wr_gnt));
-  a_local_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    used_r <= USED_W'(LOCAL_CELLS));
-  a_local_ret_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    USED_W'(ret_count) <= used_r);
-  a_ur_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_wr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_req && !i_wr_gnt |=> o_wr_req && $stable(
+      o_wr_cell
+  ) && $stable(
+      o_wr_data
+  ) && $stable(
+      o_wr_link
+  ) && $stable(
+      o_wr_pop
+  ));
+  a_gnt_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_gnt |-> o_wr_req);
+  a_pop_has_cell :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_pop |-> i_pre_valid);
+  a_enq_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_enq_valid && !i_enq_ready |=> o_enq_valid && $stable(
+      o_enq_port
+  ) && $stable(
+      o_enq_desc
+  ) && $stable(
+      o_enq_cls
+  ));
+  a_enq_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_enq_valid
+  ) |-> $past(
+      o_wr_req && i_wr_gnt
+  ));
+  a_local_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= USED_W'(LOCAL_CELLS));
+  a_local_ret_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) USED_W'(ret_count) <= used_r);
+  a_ur_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (answered <= issued) && (issued - answered <= 1));
-  a_ur_port_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_ur_valid[0]);
+  a_ur_port_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_ur_valid[0]);
 
   for (genvar n = 1; n < NUM_PORTS; n++) begin : g_ur_chk
-    a_ur_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ur_valid[n] && !o_ur_ready[n] |=> i_ur_valid[n] && $stable(i_ur[n]));
-    a_ur_requester : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_ur_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ur_valid[n] && !o_ur_ready[n] |=> i_ur_valid[n] && $stable(
+        i_ur[n]
+    ));
+    a_ur_requester :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ur_valid[n] |-> i_ur[n].ret_src < SRC_W'(NUM_PORTS) && i_ur[n].ret_src != SRC_W'(n));
-    a_ur_closed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ur_ready[n] |-> i_ur_open[n]);
+    a_ur_closed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ur_ready[n] |-> i_ur_open[n]);
   end
 
   for (genvar e = 0; e < NUM_PORTS; e++) begin : g_ret_chk
-    a_local_ret_cell : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_local_ret_cell :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       local_ret[e] |-> i_egr_ret_data[e] == TLP_DCRED_W'(1));
   end
 `endif

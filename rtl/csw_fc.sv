@@ -7,66 +7,66 @@ module csw_fc
 #(
   parameter int PORTS = NUM_PORTS
 ) (
-  input  logic                                            i_clk,
-  input  logic                                            i_rst_n,
-  input  logic [PORTS-1:0]                            i_link_up,
+  input logic             i_clk,
+  input logic             i_rst_n,
+  input logic [PORTS-1:0] i_link_up,
 
   // Advertised limits and UpdateFC requests
-  output logic [PORTS-1:0][NUM_CLS-1:0][HCRED_W-1:0]  o_cl_hdr,
-  output logic [PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0]  o_cl_data,
-  output logic [PORTS-1:0][NUM_CLS-1:0]               o_upd_req,
-  input  logic [PORTS-1:0][NUM_CLS-1:0]               i_upd_ack,
-  input  logic [PORTS-1:0][NUM_CLS-1:0][HCRED_W-1:0]  i_cr_hdr,
-  input  logic [PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0]  i_cr_data,
+  output logic [PORTS-1:0][NUM_CLS-1:0][HCRED_W-1:0] o_cl_hdr,
+  output logic [PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0] o_cl_data,
+  output logic [PORTS-1:0][NUM_CLS-1:0]              o_upd_req,
+  input  logic [PORTS-1:0][NUM_CLS-1:0]              i_upd_ack,
+  input  logic [PORTS-1:0][NUM_CLS-1:0][HCRED_W-1:0] i_cr_hdr,
+  input  logic [PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0] i_cr_data,
 
   // Credit returns: TLPs dropped at ingress, TLPs departed at egress
-  input  logic [PORTS-1:0]                            i_ing_ret_valid,
-  input  logic [PORTS-1:0][1:0]                       i_ing_ret_cls,
-  input  logic [PORTS-1:0][LEN_DCRED_W-1:0]           i_ing_ret_data,
-  output logic [PORTS-1:0]                            o_ing_ret_ready,
-  input  logic [PORTS-1:0]                            i_egr_ret_valid,
-  input  logic [PORTS-1:0][SRC_W-1:0]                 i_egr_ret_src,
-  input  logic [PORTS-1:0][1:0]                       i_egr_ret_cls,
-  input  logic [PORTS-1:0][TLP_DCRED_W-1:0]           i_egr_ret_data,
-  output logic [PORTS-1:0]                            o_egr_ret_ready,
+  input  logic [PORTS-1:0]                  i_ing_ret_valid,
+  input  logic [PORTS-1:0][            1:0] i_ing_ret_cls,
+  input  logic [PORTS-1:0][LEN_DCRED_W-1:0] i_ing_ret_data,
+  output logic [PORTS-1:0]                  o_ing_ret_ready,
+  input  logic [PORTS-1:0]                  i_egr_ret_valid,
+  input  logic [PORTS-1:0][      SRC_W-1:0] i_egr_ret_src,
+  input  logic [PORTS-1:0][            1:0] i_egr_ret_cls,
+  input  logic [PORTS-1:0][TLP_DCRED_W-1:0] i_egr_ret_data,
+  output logic [PORTS-1:0]                  o_egr_ret_ready,
 
   // Partner InitFC and UpdateFC
-  input  logic [PORTS-1:0]                            i_pfc_valid,
-  input  logic [PORTS-1:0]                            i_pfc_init,
-  input  logic [PORTS-1:0][1:0]                       i_pfc_cls,
-  input  logic [PORTS-1:0][HCRED_W-1:0]               i_pfc_hdr,
-  input  logic [PORTS-1:0][DCRED_W-1:0]               i_pfc_data,
+  input logic [PORTS-1:0]              i_pfc_valid,
+  input logic [PORTS-1:0]              i_pfc_init,
+  input logic [PORTS-1:0][        1:0] i_pfc_cls,
+  input logic [PORTS-1:0][HCRED_W-1:0] i_pfc_hdr,
+  input logic [PORTS-1:0][DCRED_W-1:0] i_pfc_data,
 
   // Partner credits available to egress
-  output logic [PORTS-1:0][NUM_CLS-1:0]               o_tx_hdr_inf,
-  output logic [PORTS-1:0][NUM_CLS-1:0][HCRED_W-1:0]  o_tx_hdr_avail,
-  output logic [PORTS-1:0][NUM_CLS-1:0]               o_tx_data_inf,
-  output logic [PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0]  o_tx_data_avail,
-  input  logic [PORTS-1:0]                            i_tx_cons_valid,
-  input  logic [PORTS-1:0][1:0]                       i_tx_cons_cls,
-  input  logic [PORTS-1:0][TLP_DCRED_W-1:0]           i_tx_cons_data,
+  output logic [PORTS-1:0][    NUM_CLS-1:0]              o_tx_hdr_inf,
+  output logic [PORTS-1:0][    NUM_CLS-1:0][HCRED_W-1:0] o_tx_hdr_avail,
+  output logic [PORTS-1:0][    NUM_CLS-1:0]              o_tx_data_inf,
+  output logic [PORTS-1:0][    NUM_CLS-1:0][DCRED_W-1:0] o_tx_data_avail,
+  input  logic [PORTS-1:0]                               i_tx_cons_valid,
+  input  logic [PORTS-1:0][            1:0]              i_tx_cons_cls,
+  input  logic [PORTS-1:0][TLP_DCRED_W-1:0]              i_tx_cons_data,
 
   // Link-down flush
-  output logic [PORTS-1:0]                            o_rx_idle,
-  input  logic [PORTS-1:0]                            i_restart,
-  input  logic [PORTS-1:0]                            i_ing_busy
+  output logic [PORTS-1:0] o_rx_idle,
+  input  logic [PORTS-1:0] i_restart,
+  input  logic [PORTS-1:0] i_ing_busy
 );
 
   // ===========================================================================
   // Constants
   // ===========================================================================
-  localparam int LIM_N     = PORTS * NUM_CLS;                  // flat index 3p + c
-  localparam int GROW_N    = 2 * (PORTS - 1);
-  localparam int GROW_W    = $clog2(GROW_N);
-  localparam int STEP_W    = 4;
-  localparam int REQ_N     = 2 * PORTS + 1;                    // ingress, egress, growth
-  localparam int REQ_GROW  = 2 * PORTS;
+  localparam int LIM_N = PORTS * NUM_CLS;  // flat index 3p + c
+  localparam int GROW_N = 2 * (PORTS - 1);
+  localparam int GROW_W = $clog2(GROW_N);
+  localparam int STEP_W = 4;
+  localparam int REQ_N = 2 * PORTS + 1;  // ingress, egress, growth
+  localparam int REQ_GROW = 2 * PORTS;
   localparam int INC_HDR_W = STEP_W;
-  localparam int INC_W     = LEN_DCRED_W;
-  localparam int REFRESH   = 18000;
+  localparam int INC_W = LEN_DCRED_W;
+  localparam int REFRESH = 18000;
   localparam int REFRESH_W = $clog2(REFRESH);
-  localparam int UPD_GAP   = 16;                               // cycles from an acknowledge
-  localparam int TIGHT_GAP = 4;                                // port 0 posted
+  localparam int UPD_GAP = 16;  // cycles from an acknowledge
+  localparam int TIGHT_GAP = 4;  // port 0 posted
 
   typedef logic [LIM_N-1:0][HCRED_W-1:0] hdr_table_t;
   typedef logic [LIM_N-1:0][DCRED_W-1:0] data_table_t;
@@ -74,9 +74,9 @@ module csw_fc
   function automatic hdr_table_t init_hdr_table();
     hdr_table_t table_v;
     for (int p = 0; p < PORTS; p++) begin
-      table_v[3*p + int'(CLS_P)]   = (p == 0) ? HCRED_W'(29) : HCRED_W'(1);
-      table_v[3*p + int'(CLS_NP)]  = HCRED_W'(4);
-      table_v[3*p + int'(CLS_CPL)] = (p == 0) ? HCRED_W'(17) : HCRED_W'(1);
+      table_v[3*p+int'(CLS_P)]   = (p == 0) ? HCRED_W'(29) : HCRED_W'(1);
+      table_v[3*p+int'(CLS_NP)]  = HCRED_W'(4);
+      table_v[3*p+int'(CLS_CPL)] = (p == 0) ? HCRED_W'(17) : HCRED_W'(1);
     end
     return table_v;
   endfunction
@@ -84,14 +84,14 @@ module csw_fc
   function automatic data_table_t init_data_table();
     data_table_t table_v;
     for (int p = 0; p < PORTS; p++) begin
-      table_v[3*p + int'(CLS_P)]   = (p == 0) ? DCRED_W'(464) : DCRED_W'(32);
-      table_v[3*p + int'(CLS_NP)]  = DCRED_W'(2);
-      table_v[3*p + int'(CLS_CPL)] = (p == 0) ? DCRED_W'(544) : DCRED_W'(32);
+      table_v[3*p+int'(CLS_P)]   = (p == 0) ? DCRED_W'(464) : DCRED_W'(32);
+      table_v[3*p+int'(CLS_NP)]  = DCRED_W'(2);
+      table_v[3*p+int'(CLS_CPL)] = (p == 0) ? DCRED_W'(544) : DCRED_W'(32);
     end
     return table_v;
   endfunction
 
-  localparam hdr_table_t  INIT_HDR  = init_hdr_table();
+  localparam hdr_table_t INIT_HDR = init_hdr_table();
   localparam data_table_t INIT_DATA = init_data_table();
 
   // ===========================================================================
@@ -100,7 +100,7 @@ module csw_fc
   // Every cell not backing an initial window, the local writer, the
   // broadcast copies or a writer's preallocation forms the shared pool.
   localparam int LOCAL_CELLS = 8;
-  localparam int HELD_CELLS  = PREALLOC_UP + (PORTS - 1) * PREALLOC + PREALLOC;
+  localparam int HELD_CELLS = PREALLOC_UP + (PORTS - 1) * PREALLOC + PREALLOC;
 
   function automatic int initial_cells();
     int cells;
@@ -135,7 +135,7 @@ module csw_fc
   endfunction
 
   localparam logic [GROW_N-1:0][PORT_W-1:0] GROW_PORT = grow_port_table();
-  localparam logic [GROW_N-1:0][1:0]        GROW_CLS  = grow_cls_table();
+  localparam logic [GROW_N-1:0][1:0] GROW_CLS = grow_cls_table();
 
   // ===========================================================================
   // Return arbitration
@@ -144,23 +144,23 @@ module csw_fc
   // the pending entry. One return (or one growth) is chosen per cycle, and the
   // winner is told ready in the next cycle, when the shared adder takes it.
   // The fields are captured at the choice and are unchanged at the transfer.
-  logic [REQ_N-1:0]   req_valid;
-  logic [REQ_N-1:0]   req_keep;
-  logic [REQ_N-1:0]   take_r;
-  logic [REQ_N-1:0]   gnt;
+  logic [ REQ_N-1:0] req_valid;
+  logic [ REQ_N-1:0] req_keep;
+  logic [ REQ_N-1:0] take_r;
+  logic [ REQ_N-1:0] gnt;
 
-  logic               grow_valid;
-  logic [GROW_W-1:0]  grow_class;
-  logic [STEP_W-1:0]  grow_steps;
+  logic              grow_valid;
+  logic [GROW_W-1:0] grow_class;
+  logic [STEP_W-1:0] grow_steps;
 
   // A return counts whatever the state of its port's link, because the
   // flush of a port waits for all of its credits before the restart.
   for (genvar p = 0; p < PORTS; p++) begin : g_req
     // A return to the local writer or of a broadcast copy is taken and dropped
-    assign req_valid[p]         = i_ing_ret_valid[p];
-    assign req_valid[PORTS + p] = i_egr_ret_valid[p];
-    assign req_keep[p]          = 1'b1;
-    assign req_keep[PORTS + p]  = (i_egr_ret_src[p] < SRC_W'(PORTS));
+    assign req_valid[p]       = i_ing_ret_valid[p];
+    assign req_valid[PORTS+p] = i_egr_ret_valid[p];
+    assign req_keep[p]        = 1'b1;
+    assign req_keep[PORTS+p]  = (i_egr_ret_src[p] < SRC_W'(PORTS));
   end
 
   assign req_valid[REQ_GROW] = grow_valid;
@@ -199,10 +199,10 @@ module csw_fc
   // ===========================================================================
   // Chosen return
   // ===========================================================================
-  logic [PORT_W-1:0]    pick_port;
-  logic [1:0]           pick_cls;
+  logic [   PORT_W-1:0] pick_port;
+  logic [          1:0] pick_cls;
   logic [INC_HDR_W-1:0] pick_hdr;
-  logic [INC_W-1:0]     pick_data;
+  logic [    INC_W-1:0] pick_data;
 
   always_comb begin
     pick_port = '0;
@@ -214,7 +214,7 @@ module csw_fc
         pick_cls  = pick_cls | i_ing_ret_cls[p];
         pick_data = pick_data | INC_W'(i_ing_ret_data[p]);
       end
-      if (gnt[PORTS + p]) begin
+      if (gnt[PORTS+p]) begin
         pick_port = pick_port | PORT_W'(i_egr_ret_src[p]);
         pick_cls  = pick_cls | i_egr_ret_cls[p];
         pick_data = pick_data | INC_W'(i_egr_ret_data[p]);
@@ -231,10 +231,10 @@ module csw_fc
 
   logic                 stage_valid_r;
   logic                 stage_grow_r;
-  logic [PORT_W-1:0]    stage_port_r;
-  logic [1:0]           stage_cls_r;
+  logic [   PORT_W-1:0] stage_port_r;
+  logic [          1:0] stage_cls_r;
   logic [INC_HDR_W-1:0] stage_hdr_r;
-  logic [INC_W-1:0]     stage_data_r;
+  logic [    INC_W-1:0] stage_data_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -247,10 +247,10 @@ module csw_fc
   end
 
   always_ff @(posedge i_clk) begin
-    stage_port_r  <= pick_port;
-    stage_cls_r   <= pick_cls;
-    stage_hdr_r   <= pick_hdr;
-    stage_data_r  <= pick_data;
+    stage_port_r <= pick_port;
+    stage_cls_r  <= pick_cls;
+    stage_hdr_r  <= pick_hdr;
+    stage_data_r <= pick_data;
   end
 
   // ===========================================================================
@@ -259,19 +259,19 @@ module csw_fc
   // One adder serves every port and class. The limits of a port keep
   // counting while its link is down and load their initial values only on
   // a restart.
-  logic [PORTS-1:0][NUM_CLS-1:0][HCRED_W-1:0] cl_hdr_r;
-  logic [PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0] cl_data_r;
-  logic [LIM_N-1:0]                           link_of;
-  logic [LIM_N-1:0]                           restart_of;
-  logic                                       stage_live;
-  logic                                       withhold;
-  logic [HCRED_W-1:0]                         sum_hdr;
-  logic [DCRED_W-1:0]                         sum_data;
-  logic [LIM_N-1:0]                           bump;
+  logic [  PORTS-1:0][NUM_CLS-1:0][HCRED_W-1:0] cl_hdr_r;
+  logic [  PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0] cl_data_r;
+  logic [  LIM_N-1:0]                           link_of;
+  logic [  LIM_N-1:0]                           restart_of;
+  logic                                         stage_live;
+  logic                                         withhold;
+  logic [HCRED_W-1:0]                           sum_hdr;
+  logic [DCRED_W-1:0]                           sum_data;
+  logic [  LIM_N-1:0]                           bump;
 
   // Class first, then port; a class field never holds 3
-  logic [PORTS-1:0][HCRED_W-1:0] port_hdr;
-  logic [PORTS-1:0][DCRED_W-1:0] port_data;
+  logic [  PORTS-1:0][HCRED_W-1:0]              port_hdr;
+  logic [  PORTS-1:0][DCRED_W-1:0]              port_data;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_read
     assign port_hdr[p]  = stage_cls_r[1] ? cl_hdr_r[p][2]
@@ -290,7 +290,7 @@ module csw_fc
 
     assign link_of[i]    = i_link_up[P];
     assign restart_of[i] = i_restart[P];
-    assign bump[i]    = stage_live && (stage_port_r == PORT_W'(P)) && (stage_cls_r == 2'(C));
+    assign bump[i]       = stage_live && (stage_port_r == PORT_W'(P)) && (stage_cls_r == 2'(C));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || restart_of[i]) begin
@@ -314,14 +314,14 @@ module csw_fc
   logic [GROW_N-1:0][HCRED_W-1:0] grow_cl_hdr;
   logic [GROW_N-1:0]              grow_ack;
   logic [GROW_N-1:0]              grow_dirty;
-  logic [LIM_N-1:0]               upd_dirty;
+  logic [ LIM_N-1:0]              upd_dirty;
   logic [GROW_N-1:0][HCRED_W-1:0] grow_cr_hdr;
   logic [GROW_N-1:0]              grow_done;
-  logic [GROW_N-1:0][STEP_W-1:0]  grow_win_steps;
+  logic [GROW_N-1:0][ STEP_W-1:0] grow_win_steps;
   logic [GROW_N-1:0]              reclaim_want;
   logic [GROW_N-1:0]              reclaim_take;
-  logic [LIM_N-1:0]               upd_ack_flat;
-  logic [LIM_N-1:0][HCRED_W-1:0]  cr_hdr_flat;
+  logic [ LIM_N-1:0]              upd_ack_flat;
+  logic [ LIM_N-1:0][HCRED_W-1:0] cr_hdr_flat;
 
   assign upd_ack_flat = i_upd_ack;
   assign cr_hdr_flat  = i_cr_hdr;
@@ -345,7 +345,7 @@ module csw_fc
 
     assign grow_link_up[k] = link_of[I];
     assign grow_restart[k] = restart_of[I];
-    assign grow_cl_hdr[k]  = cl_hdr_r[I / NUM_CLS][I % NUM_CLS];
+    assign grow_cl_hdr[k]  = cl_hdr_r[I/NUM_CLS][I%NUM_CLS];
     assign grow_ack[k]     = upd_ack_flat[I];
     assign grow_dirty[k]   = upd_dirty[I];
     assign grow_cr_hdr[k]  = cr_hdr_flat[I];
@@ -353,27 +353,27 @@ module csw_fc
   end
 
   csw_fc_pool #(
-    .PORTS     (PORTS),
-    .INIT_HDR  (INIT_HDR[3]),
-    .INIT_DATA (INIT_DATA[3]),
-    .POOL      (POOL)
+    .PORTS    (PORTS),
+    .INIT_HDR (INIT_HDR[3]),
+    .INIT_DATA(INIT_DATA[3]),
+    .POOL     (POOL)
   ) u_pool (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_link_up    (grow_link_up),
-    .i_restart    (grow_restart),
-    .i_cl_hdr     (grow_cl_hdr),
-    .i_upd_ack    (grow_ack),
-    .i_dirty      (grow_dirty),
-    .i_cr_hdr     (grow_cr_hdr),
-    .o_grow_valid (grow_valid),
-    .o_grow_class (grow_class),
-    .o_grow_steps (grow_steps),
-    .i_grow_take  (take_r[REQ_GROW]),
-    .i_grow_done  (grow_done),
-    .o_reclaim    (reclaim_want),
-    .i_reclaim    (reclaim_take),
-    .o_steps      (grow_win_steps)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_link_up   (grow_link_up),
+    .i_restart   (grow_restart),
+    .i_cl_hdr    (grow_cl_hdr),
+    .i_upd_ack   (grow_ack),
+    .i_dirty     (grow_dirty),
+    .i_cr_hdr    (grow_cr_hdr),
+    .o_grow_valid(grow_valid),
+    .o_grow_class(grow_class),
+    .o_grow_steps(grow_steps),
+    .i_grow_take (take_r[REQ_GROW]),
+    .i_grow_done (grow_done),
+    .o_reclaim   (reclaim_want),
+    .i_reclaim   (reclaim_take),
+    .o_steps     (grow_win_steps)
   );
 
   // ===========================================================================
@@ -381,7 +381,7 @@ module csw_fc
   // ===========================================================================
   logic [REFRESH_W-1:0] refresh_r;
   logic                 tick;
-  logic [LIM_N-1:0]     upd_req;
+  logic [    LIM_N-1:0] upd_req;
 
   assign tick = (refresh_r == REFRESH_W'(REFRESH - 1));
 
@@ -401,16 +401,16 @@ module csw_fc
     localparam int GAP = (i == int'(CLS_P)) ? TIGHT_GAP : UPD_GAP;
 
     csw_fc_update #(
-      .GAP (GAP)
+      .GAP(GAP)
     ) u_update (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_link_up (link_of[i]),
-      .i_tick    (tick),
-      .i_bump    (bump[i]),
-      .o_req     (upd_req[i]),
-      .i_ack     (upd_ack_flat[i]),
-      .o_dirty   (upd_dirty[i])
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_link_up(link_of[i]),
+      .i_tick   (tick),
+      .i_bump   (bump[i]),
+      .o_req    (upd_req[i]),
+      .i_ack    (upd_ack_flat[i]),
+      .o_dirty  (upd_dirty[i])
     );
   end
 
@@ -421,22 +421,22 @@ module csw_fc
   // ===========================================================================
   for (genvar p = 0; p < PORTS; p++) begin : g_partner
     csw_fc_partner u_partner (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_link_up    (i_link_up[p]),
-      .i_restart    (i_restart[p]),
-      .i_pfc_valid  (i_pfc_valid[p]),
-      .i_pfc_init   (i_pfc_init[p]),
-      .i_pfc_cls    (i_pfc_cls[p]),
-      .i_pfc_hdr    (i_pfc_hdr[p]),
-      .i_pfc_data   (i_pfc_data[p]),
-      .i_cons_valid (i_tx_cons_valid[p]),
-      .i_cons_cls   (i_tx_cons_cls[p]),
-      .i_cons_data  (i_tx_cons_data[p]),
-      .o_hdr_inf    (o_tx_hdr_inf[p]),
-      .o_hdr_avail  (o_tx_hdr_avail[p]),
-      .o_data_inf   (o_tx_data_inf[p]),
-      .o_data_avail (o_tx_data_avail[p])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_link_up   (i_link_up[p]),
+      .i_restart   (i_restart[p]),
+      .i_pfc_valid (i_pfc_valid[p]),
+      .i_pfc_init  (i_pfc_init[p]),
+      .i_pfc_cls   (i_pfc_cls[p]),
+      .i_pfc_hdr   (i_pfc_hdr[p]),
+      .i_pfc_data  (i_pfc_data[p]),
+      .i_cons_valid(i_tx_cons_valid[p]),
+      .i_cons_cls  (i_tx_cons_cls[p]),
+      .i_cons_data (i_tx_cons_data[p]),
+      .o_hdr_inf   (o_tx_hdr_inf[p]),
+      .o_hdr_avail (o_tx_hdr_avail[p]),
+      .o_data_inf  (o_tx_data_inf[p]),
+      .o_data_avail(o_tx_data_avail[p])
     );
   end
 
@@ -453,7 +453,7 @@ module csw_fc
 
   logic [PORTS-1:0][NUM_CLS-1:0] cr_lsb_r;
   logic [PORTS-1:0]              rx_link_r;
-  logic [PORTS-1:0][OUT_W-1:0]   out_r;
+  logic [PORTS-1:0][  OUT_W-1:0] out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -497,33 +497,33 @@ module csw_fc
   logic [PORTS-1:0]              link_up_d;
   logic [LIM_N-1:0][DCRED_W-1:0] cr_data_flat;
   logic [REQ_N-1:0]              req_fire;
-  logic [REQ_N-1:0][SRC_W-1:0]   req_port;
-  logic [REQ_N-1:0][1:0]         req_cls;
-  logic [REQ_N-1:0][INC_W-1:0]   req_data;
-  logic [LIM_N-1:0][31:0]        offered_hdr;
-  logic [LIM_N-1:0][31:0]        offered_data;
-  logic [LIM_N-1:0][31:0]        added_hdr;
-  logic [LIM_N-1:0][31:0]        added_data;
-  logic [REQ_N-1:0][4:0]         wait_r;
+  logic [REQ_N-1:0][  SRC_W-1:0] req_port;
+  logic [REQ_N-1:0][        1:0] req_cls;
+  logic [REQ_N-1:0][  INC_W-1:0] req_data;
+  logic [LIM_N-1:0][       31:0] offered_hdr;
+  logic [LIM_N-1:0][       31:0] offered_data;
+  logic [LIM_N-1:0][       31:0] added_hdr;
+  logic [LIM_N-1:0][       31:0] added_data;
+  logic [REQ_N-1:0][        4:0] wait_r;
 
   assign cr_data_flat = i_cr_data;
 
   function automatic int flat(input logic [SRC_W-1:0] port, input logic [1:0] cls);
     return NUM_CLS * int'(port) + int'(cls);
   endfunction
-  assign req_fire     = {1'b0, o_egr_ret_ready & i_egr_ret_valid, o_ing_ret_ready & i_ing_ret_valid};
+  assign req_fire = {1'b0, o_egr_ret_ready & i_egr_ret_valid, o_ing_ret_ready & i_ing_ret_valid};
 
   for (genvar p = 0; p < PORTS; p++) begin : g_req_fields
-    assign req_port[p]          = SRC_W'(p);
-    assign req_cls[p]           = i_ing_ret_cls[p];
-    assign req_data[p]          = INC_W'(i_ing_ret_data[p]);
-    assign req_port[PORTS + p]  = i_egr_ret_src[p];
-    assign req_cls[PORTS + p]   = i_egr_ret_cls[p];
-    assign req_data[PORTS + p]  = INC_W'(i_egr_ret_data[p]);
+    assign req_port[p]       = SRC_W'(p);
+    assign req_cls[p]        = i_ing_ret_cls[p];
+    assign req_data[p]       = INC_W'(i_ing_ret_data[p]);
+    assign req_port[PORTS+p] = i_egr_ret_src[p];
+    assign req_cls[PORTS+p]  = i_egr_ret_cls[p];
+    assign req_data[PORTS+p] = INC_W'(i_egr_ret_data[p]);
   end
-  assign req_port[REQ_GROW]  = SRC_LOCAL;
-  assign req_cls[REQ_GROW]   = '0;
-  assign req_data[REQ_GROW]  = '0;
+  assign req_port[REQ_GROW] = SRC_LOCAL;
+  assign req_cls[REQ_GROW]  = '0;
+  assign req_data[REQ_GROW] = '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -544,22 +544,36 @@ module csw_fc
     end else begin
       for (int r = 0; r < REQ_N; r++) begin
         if (req_fire[r] && (req_port[r] < SRC_W'(PORTS))) begin
-          offered_hdr[flat(req_port[r], req_cls[r])]  <= offered_hdr[flat(req_port[r], req_cls[r])] + 32'd1;
-          offered_data[flat(req_port[r], req_cls[r])] <= offered_data[flat(req_port[r], req_cls[r])]
-                                                        + 32'(req_data[r]);
+          offered_hdr[flat(
+              req_port[r], req_cls[r]
+          )] <= offered_hdr[flat(
+              req_port[r], req_cls[r]
+          )] + 32'd1;
+          offered_data[flat(
+              req_port[r], req_cls[r]
+          )] <= offered_data[flat(
+              req_port[r], req_cls[r]
+          )] + 32'(req_data[r]);
         end
       end
       if (stage_valid_r && !stage_grow_r) begin
-        added_hdr[flat(stage_port_r, stage_cls_r)]  <= added_hdr[flat(stage_port_r, stage_cls_r)]
-                                                      + 32'(stage_hdr_r);
-        added_data[flat(stage_port_r, stage_cls_r)] <= added_data[flat(stage_port_r, stage_cls_r)]
-                                                      + 32'(stage_data_r);
+        added_hdr[flat(
+            stage_port_r, stage_cls_r
+        )] <= added_hdr[flat(
+            stage_port_r, stage_cls_r
+        )] + 32'(stage_hdr_r);
+        added_data[flat(
+            stage_port_r, stage_cls_r
+        )] <= added_data[flat(
+            stage_port_r, stage_cls_r
+        )] + 32'(stage_data_r);
       end
     end
   end
 
   for (genvar i = 0; i < LIM_N; i++) begin : g_once
-    a_return_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_return_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (offered_hdr[i] == added_hdr[i]) && (offered_data[i] == added_data[i]));
   end
 
@@ -574,12 +588,13 @@ module csw_fc
       end
     end
 
-    a_return_served : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wait_r[r] <= 5'(REQ_N));
+    a_return_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[r] <= 5'(REQ_N));
     if (r < REQ_GROW) begin : g_match
-      a_ready_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        take_r[r] |-> req_valid[r]);
-      a_stage_matches : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_ready_offered :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r[r] |-> req_valid[r]);
+      a_stage_matches :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         take_r[r] |-> (req_data[r] == stage_data_r)
                       && ((req_port[r] >= SRC_W'(PORTS)) || ((req_port[r] == stage_port_r) && (req_cls[r] == stage_cls_r))));
     end
@@ -602,38 +617,51 @@ module csw_fc
     end
 
     // Partner never holds more than the window
-    a_hdr_within_window : assert property (@(posedge i_clk)
+    a_hdr_within_window :
+    assert property (@(posedge i_clk)
       disable iff (!i_rst_n || !i_link_up[P] || !link_up_d[P])
       (cl_hdr_r[P][C] - cr_hdr_flat[i]) <= win_hdr);
-    a_data_within_window : assert property (@(posedge i_clk)
+    a_data_within_window :
+    assert property (@(posedge i_clk)
       disable iff (!i_rst_n || !i_link_up[P] || !link_up_d[P])
       (cl_data_r[P][C] - cr_data_flat[i]) <= win_data);
-    a_init_after_restart : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_init_after_restart :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_restart[P] |=> (cl_hdr_r[P][C] == INIT_HDR[i]) && (cl_data_r[P][C] == INIT_DATA[i]));
   end
 
   // Every credit of a restarted port is back, so no return of the old link
   // reaches the new limits and no growth step is lost
   for (genvar p = 0; p < PORTS; p++) begin : g_restart_chk
-    a_restart_down : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_restart[p] |-> !i_link_up[p]);
-    a_restart_no_return : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_restart_down :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restart[p] |-> !i_link_up[p]);
+    a_restart_no_return :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_restart[p] |-> !i_ing_ret_valid[p] && !(stage_valid_r && (stage_port_r == PORT_W'(p))));
   end
 
   for (genvar e = 0; e < PORTS; e++) begin : g_ret_chk
-    a_egr_ret_src : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_egr_ret_src :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_egr_ret_valid[e] |-> i_egr_ret_src[e] <= SRC_REPL);
-    a_egr_ret_cls : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_egr_ret_cls :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_egr_ret_valid[e] |-> i_egr_ret_cls[e] != 2'd3);
-    a_ing_ret_cls : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_ing_ret_cls :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ing_ret_valid[e] |-> i_ing_ret_cls[e] != 2'd3);
-    a_egr_ret_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_egr_ret_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_egr_ret_valid[e] && !o_egr_ret_ready[e] |=>
-        i_egr_ret_valid[e] && $stable({i_egr_ret_src[e], i_egr_ret_cls[e], i_egr_ret_data[e]}));
-    a_ing_ret_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_egr_ret_valid[e] && $stable(
+        {i_egr_ret_src[e], i_egr_ret_cls[e], i_egr_ret_data[e]}
+    ));
+    a_ing_ret_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ing_ret_valid[e] && !o_ing_ret_ready[e] |=>
-        i_ing_ret_valid[e] && $stable({i_ing_ret_cls[e], i_ing_ret_data[e]}));
+        i_ing_ret_valid[e] && $stable(
+        {i_ing_ret_cls[e], i_ing_ret_data[e]}
+    ));
   end
 `endif
 

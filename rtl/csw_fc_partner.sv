@@ -5,27 +5,27 @@
 module csw_fc_partner
   import csw_pkg::*;
 (
-  input  logic                              i_clk,
-  input  logic                              i_rst_n,
-  input  logic                              i_link_up,
-  input  logic                              i_restart,
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_link_up,
+  input logic i_restart,
 
   // Partner InitFC and UpdateFC
-  input  logic                              i_pfc_valid,
-  input  logic                              i_pfc_init,
-  input  logic [1:0]                        i_pfc_cls,
-  input  logic [HCRED_W-1:0]                i_pfc_hdr,
-  input  logic [DCRED_W-1:0]                i_pfc_data,
+  input logic               i_pfc_valid,
+  input logic               i_pfc_init,
+  input logic [        1:0] i_pfc_cls,
+  input logic [HCRED_W-1:0] i_pfc_hdr,
+  input logic [DCRED_W-1:0] i_pfc_data,
 
   // Launches at egress
-  input  logic                              i_cons_valid,
-  input  logic [1:0]                        i_cons_cls,
-  input  logic [TLP_DCRED_W-1:0]            i_cons_data,
+  input logic                   i_cons_valid,
+  input logic [            1:0] i_cons_cls,
+  input logic [TLP_DCRED_W-1:0] i_cons_data,
 
-  output logic [NUM_CLS-1:0]                o_hdr_inf,
-  output logic [NUM_CLS-1:0][HCRED_W-1:0]   o_hdr_avail,
-  output logic [NUM_CLS-1:0]                o_data_inf,
-  output logic [NUM_CLS-1:0][DCRED_W-1:0]   o_data_avail
+  output logic [NUM_CLS-1:0]              o_hdr_inf,
+  output logic [NUM_CLS-1:0][HCRED_W-1:0] o_hdr_avail,
+  output logic [NUM_CLS-1:0]              o_data_inf,
+  output logic [NUM_CLS-1:0][DCRED_W-1:0] o_data_avail
 );
 
   // Available credits are kept in flops beside the consumed counts, so the
@@ -80,18 +80,18 @@ module csw_fc_partner
   logic [HCRED_W-1:0] cons_hdr_avail;
   logic [DCRED_W-1:0] cons_data_avail;
 
-  assign pfc_hdr_base   = i_pfc_hdr - pick_hdr(i_pfc_cls, hdr_used_r);
-  assign pfc_data_base  = i_pfc_data - pick_data(i_pfc_cls, data_used_r);
-  assign pfc_same       = i_pfc_valid && (i_cons_cls == i_pfc_cls);
-  assign pfc_hdr_after  = pfc_same && (i_pfc_init || !hdr_inf_r[i_pfc_cls]);
+  assign pfc_hdr_base = i_pfc_hdr - pick_hdr(i_pfc_cls, hdr_used_r);
+  assign pfc_data_base = i_pfc_data - pick_data(i_pfc_cls, data_used_r);
+  assign pfc_same = i_pfc_valid && (i_cons_cls == i_pfc_cls);
+  assign pfc_hdr_after = pfc_same && (i_pfc_init || !hdr_inf_r[i_pfc_cls]);
   assign pfc_data_after = pfc_same && (i_pfc_init || !data_inf_r[i_pfc_cls]);
 
-  assign cons_hdr_used   = pick_hdr(i_cons_cls, hdr_used_r) + 1'b1;
-  assign cons_data_used  = pick_data(i_cons_cls, data_used_r) + DCRED_W'(i_cons_data);
-  assign cons_hdr_avail  = (pfc_hdr_after ? pfc_hdr_base : pick_hdr(i_cons_cls, hdr_avail_r))
-                         - 1'b1;
-  assign cons_data_avail = (pfc_data_after ? pfc_data_base : pick_data(i_cons_cls, data_avail_r))
-                         - DCRED_W'(i_cons_data);
+  assign cons_hdr_used = pick_hdr(i_cons_cls, hdr_used_r) + 1'b1;
+  assign cons_data_used = pick_data(i_cons_cls, data_used_r) + DCRED_W'(i_cons_data);
+  assign cons_hdr_avail = (pfc_hdr_after ? pfc_hdr_base : pick_hdr(i_cons_cls, hdr_avail_r)) - 1'b1;
+  assign cons_data_avail = (pfc_data_after ? pfc_data_base : pick_data(
+      i_cons_cls, data_avail_r
+  )) - DCRED_W'(i_cons_data);
 
   // ===========================================================================
   // Counters per class
@@ -156,15 +156,17 @@ module csw_fc_partner
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_pfc_cls : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_pfc_valid |-> i_pfc_cls != 2'd3);
-  a_cons_cls : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cons_valid |-> i_cons_cls != 2'd3);
-  a_cons_link : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cons_valid |-> i_link_up);
-  a_no_hdr_overdraw : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+  a_pfc_cls :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pfc_valid |-> i_pfc_cls != 2'd3);
+  a_cons_cls :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cons_valid |-> i_cons_cls != 2'd3);
+  a_cons_link :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cons_valid |-> i_link_up);
+  a_no_hdr_overdraw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
     i_cons_valid && !hdr_inf_r[i_cons_cls] |-> hdr_avail_r[i_cons_cls] != '0);
-  a_no_data_overdraw : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
+  a_no_data_overdraw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
     i_cons_valid && !data_inf_r[i_cons_cls] |->
       data_avail_r[i_cons_cls] >= DCRED_W'(i_cons_data));
 `endif

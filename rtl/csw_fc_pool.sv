@@ -5,40 +5,40 @@
 module csw_fc_pool
   import csw_pkg::*;
 #(
-  parameter  int                   PORTS     = NUM_PORTS,
-  localparam int                   GROW_N    = 2 * (PORTS - 1),   // posted and completion of ports 1 up
-  localparam int                   GROW_W    = $clog2(GROW_N),
-  parameter  logic [HCRED_W-1:0]   INIT_HDR  = HCRED_W'(1),
-  parameter  logic [DCRED_W-1:0]   INIT_DATA = DCRED_W'(32),
-  parameter  int                   CAP       = 160,
-  parameter  int                   POOL      = 211,
-  parameter  int                   DEADLINE  = 288,
-  parameter  int                   LOOP_MIN  = 232,
-  localparam int                   STEP_W    = 4
+  parameter int PORTS = NUM_PORTS,
+  localparam int GROW_N = 2 * (PORTS - 1),  // posted and completion of ports 1 up
+  localparam int GROW_W = $clog2(GROW_N),
+  parameter logic [HCRED_W-1:0] INIT_HDR = HCRED_W'(1),
+  parameter logic [DCRED_W-1:0] INIT_DATA = DCRED_W'(32),
+  parameter int CAP = 160,
+  parameter int POOL = 211,
+  parameter int DEADLINE = 288,
+  parameter int LOOP_MIN = 232,
+  localparam int STEP_W = 4
 ) (
-  input  logic                             i_clk,
-  input  logic                             i_rst_n,
-  input  logic [GROW_N-1:0]                i_link_up,
-  input  logic [GROW_N-1:0]                i_restart,
+  input logic              i_clk,
+  input logic              i_rst_n,
+  input logic [GROW_N-1:0] i_link_up,
+  input logic [GROW_N-1:0] i_restart,
 
   // Limits, acknowledges, pending updates and received counts
-  input  logic [GROW_N-1:0][HCRED_W-1:0]   i_cl_hdr,
-  input  logic [GROW_N-1:0]                i_upd_ack,
-  input  logic [GROW_N-1:0]                i_dirty,
-  input  logic [GROW_N-1:0][HCRED_W-1:0]   i_cr_hdr,
+  input logic [GROW_N-1:0][HCRED_W-1:0] i_cl_hdr,
+  input logic [GROW_N-1:0]              i_upd_ack,
+  input logic [GROW_N-1:0]              i_dirty,
+  input logic [GROW_N-1:0][HCRED_W-1:0] i_cr_hdr,
 
   // Growth request, taken by the limit arbiter
-  output logic                             o_grow_valid,
-  output logic [GROW_W-1:0]                o_grow_class,
-  output logic [STEP_W-1:0]                o_grow_steps,
-  input  logic                             i_grow_take,
-  input  logic [GROW_N-1:0]                i_grow_done,
+  output logic              o_grow_valid,
+  output logic [GROW_W-1:0] o_grow_class,
+  output logic [STEP_W-1:0] o_grow_steps,
+  input  logic              i_grow_take,
+  input  logic [GROW_N-1:0] i_grow_done,
 
   // Steps taken back by withholding a return
-  output logic [GROW_N-1:0]                o_reclaim,
-  input  logic [GROW_N-1:0]                i_reclaim,
+  output logic [GROW_N-1:0] o_reclaim,
+  input  logic [GROW_N-1:0] i_reclaim,
 
-  output logic [GROW_N-1:0][STEP_W-1:0]    o_steps
+  output logic [GROW_N-1:0][STEP_W-1:0] o_steps
 );
 
   // ===========================================================================
@@ -47,11 +47,11 @@ module csw_fc_pool
   // A step is one header and 32 data credits. Every growable class starts
   // from the same floor, and the pool is counted in whole steps at the most
   // cells one step can reserve.
-  localparam int TICK     = 8;                                  // deadline counted in ticks
-  localparam int TICK_W   = $clog2(TICK);
-  localparam int LEFT_W   = $clog2(DEADLINE / TICK + 1);
-  localparam int SNAP_W   = 6;
-  localparam int COUNT_W  = $clog2(GROW_N + 1);
+  localparam int TICK = 8;  // deadline counted in ticks
+  localparam int TICK_W = $clog2(TICK);
+  localparam int LEFT_W = $clog2(DEADLINE / TICK + 1);
+  localparam int SNAP_W = 6;
+  localparam int COUNT_W = $clog2(GROW_N + 1);
 
   function automatic int resv_at(input int steps);
     return window_cells(int'(INIT_HDR) + steps, int'(INIT_DATA) + 32 * steps);
@@ -60,7 +60,9 @@ module csw_fc_pool
   function automatic int max_steps();
     int steps;
     steps = 0;
-    while (steps < (1 << STEP_W) - 1 && resv_at(steps + 1) <= CAP) begin
+    while (steps < (1 << STEP_W) - 1 && resv_at(
+        steps + 1
+    ) <= CAP) begin
       steps++;
     end
     return steps;
@@ -77,10 +79,10 @@ module csw_fc_pool
     return most;
   endfunction
 
-  localparam int STEPS      = max_steps();
+  localparam int STEPS = max_steps();
   localparam int STEP_CELLS = step_cells();
   localparam int POOL_STEPS = POOL / STEP_CELLS;
-  localparam int ROOM_W     = $clog2(GROW_N * ((1 << STEP_W) - 1) + 1);
+  localparam int ROOM_W = $clog2(GROW_N * ((1 << STEP_W) - 1) + 1);
 
   // Equal share of the pool among n stalled classes
   function automatic logic [GROW_N:0][STEP_W-1:0] share_table();
@@ -108,13 +110,13 @@ module csw_fc_pool
   // received everything of a limit that waits for no UpdateFC is stalled at
   // once, so a spent window with no return behind it never waits for the
   // periodic UpdateFC.
-  logic [GROW_N-1:0][SNAP_W-1:0]  snap_r;
-  logic [GROW_N-1:0]              live_r;
-  logic [GROW_N-1:0]              wait_r;
-  logic [GROW_N-1:0]              stall_r;
-  logic [GROW_N-1:0][LEFT_W-1:0]  left_r;
-  logic [TICK_W-1:0]              tick_r;
-  logic                           tick;
+  logic [GROW_N-1:0][SNAP_W-1:0] snap_r;
+  logic [GROW_N-1:0]             live_r;
+  logic [GROW_N-1:0]             wait_r;
+  logic [GROW_N-1:0]             stall_r;
+  logic [GROW_N-1:0][LEFT_W-1:0] left_r;
+  logic [TICK_W-1:0]             tick_r;
+  logic                          tick;
 
   // A deadline ends up to one tick early, 281 to 288 and 225 to 232 cycles
   always_ff @(posedge i_clk) begin
@@ -127,15 +129,15 @@ module csw_fc_pool
 
   assign tick = (tick_r == '1);
 
-  logic [GROW_N-1:0][STEP_W-1:0]  steps_r;
-  logic [GROW_N-1:0]              spent;
-  logic [GROW_N-1:0]              expire;
-  logic [GROW_N-1:0]              take_snap;
-  logic [GROW_N-1:0]              pick;
-  logic                           judge;
-  logic                           grow;
-  logic [STEP_W-1:0]              grow_steps;
-  logic [STEP_W-1:0]              steps_after;
+  logic [GROW_N-1:0][STEP_W-1:0] steps_r;
+  logic [GROW_N-1:0]             spent;
+  logic [GROW_N-1:0]             expire;
+  logic [GROW_N-1:0]             take_snap;
+  logic [GROW_N-1:0]             pick;
+  logic                          judge;
+  logic                          grow;
+  logic [STEP_W-1:0]             grow_steps;
+  logic [STEP_W-1:0]             steps_after;
 
   for (genvar k = 0; k < GROW_N; k++) begin : g_snap
     logic [SNAP_W-1:0] spent_past;
@@ -164,8 +166,8 @@ module csw_fc_pool
           live_r[k]  <= 1'b0;
           stall_r[k] <= 1'b0;
         end else if (take_snap[k]) begin
-          snap_r[k]  <= SNAP_W'(i_cl_hdr[k]);
-          live_r[k]  <= 1'b1;
+          snap_r[k] <= SNAP_W'(i_cl_hdr[k]);
+          live_r[k] <= 1'b1;
         end
 
         if (take_snap[k]) begin
@@ -237,16 +239,16 @@ module csw_fc_pool
   // share it takes one step at a time, and only while no stalled class is
   // below it, so the pool is used up without one class taking another's part.
   logic [COUNT_W-1:0] stalled_count;
-  logic [STEP_W-1:0]  share;
-  logic [GROW_N-1:0]  below_share;
+  logic [ STEP_W-1:0] share;
+  logic [ GROW_N-1:0] below_share;
   logic               other_below;
-  logic [ROOM_W-1:0]  steps_sum;
-  logic [ROOM_W-1:0]  room;
-  logic [STEP_W-1:0]  room_steps;
-  logic [STEP_W-1:0]  steps_now;
-  logic [STEP_W-1:0]  to_cap;
-  logic [STEP_W-1:0]  to_share;
-  logic [STEP_W-1:0]  double;
+  logic [ ROOM_W-1:0] steps_sum;
+  logic [ ROOM_W-1:0] room;
+  logic [ STEP_W-1:0] room_steps;
+  logic [ STEP_W-1:0] steps_now;
+  logic [ STEP_W-1:0] to_cap;
+  logic [ STEP_W-1:0] to_share;
+  logic [ STEP_W-1:0] double;
 
   always_comb begin
     stalled_count = '0;
@@ -348,31 +350,36 @@ module csw_fc_pool
     end
   end
 
-  a_pool_budget : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    excess_now <= POOL);
-  a_room_safe : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    int'(steps_sum) <= POOL_STEPS);
-  a_take_offered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_grow_take |-> grow_valid_r);
-  a_grow_one_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    grow |-> !grow_valid_r);
-  a_restart_no_request : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pool_budget :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) excess_now <= POOL);
+  a_room_safe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(steps_sum) <= POOL_STEPS);
+  a_take_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grow_take |-> grow_valid_r);
+  a_grow_one_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grow |-> !grow_valid_r);
+  a_restart_no_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grow_valid_r |-> !i_restart[grow_class_r]);
-  a_pick_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    judge |-> $onehot(pick));
-  a_reclaim_one : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0(i_reclaim) && ((i_reclaim & o_reclaim) == i_reclaim));
+  a_pick_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) judge |-> $onehot(pick));
+  a_reclaim_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      i_reclaim
+  ) && ((i_reclaim & o_reclaim) == i_reclaim));
 
   for (genvar k = 0; k < GROW_N; k++) begin : g_cap
-    a_within_cap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      resv_at(int'(steps_r[k])) <= CAP);
+    a_within_cap :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) resv_at(int'(steps_r[k])) <= CAP);
     // The difference of a live snapshot and the received count never wraps
-    a_snap_in_range : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up[k])
+    a_snap_in_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up[k])
       live_r[k] |-> ((SNAP_W'(i_cr_hdr[k]) - snap_r[k]) < SNAP_W'(1 << (SNAP_W - 1)))
                  || ((snap_r[k] - SNAP_W'(i_cr_hdr[k])) <= SNAP_W'(STEPS + INIT_HDR)));
-    a_wait_not_live : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wait_r[k] |-> !live_r[k]);
-    a_reclaim_not_grown : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_wait_not_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[k] |-> !live_r[k]);
+    a_reclaim_not_grown :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_reclaim[k] |-> !(grow && pick[k]) && (steps_r[k] != '0));
   end
 `endif

@@ -8,11 +8,11 @@ module csw_fc_update #(
   input  logic i_clk,
   input  logic i_rst_n,
   input  logic i_link_up,
-  input  logic i_tick,                             // periodic refresh
-  input  logic i_bump,                             // limit changes at this edge
+  input  logic i_tick,     // periodic refresh
+  input  logic i_bump,     // limit changes at this edge
   output logic o_req,
   input  logic i_ack,
-  output logic o_dirty                             // limit differs from the last one sent
+  output logic o_dirty     // limit differs from the last one sent
 );
 
   localparam int GAP_W = $clog2(GAP);
@@ -74,12 +74,17 @@ module csw_fc_update #(
     $error("csw_fc_update: GAP must be at least 2");
   end
 
-  a_ack_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up)
-    i_ack |-> o_req);
-  a_req_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_ack_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up) i_ack |-> o_req);
+  a_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_req && !i_ack && i_link_up |=> o_req || !i_link_up);
-  a_gap_kept : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $rose(o_req) && !$past(i_tick) |-> gap_done);
+  a_gap_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_req
+  ) && !$past(
+      i_tick
+  ) |-> gap_done);
 `endif
 
 endmodule

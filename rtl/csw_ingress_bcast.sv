@@ -6,90 +6,90 @@ module csw_ingress_bcast
   import csw_pkg::*;
   import csw_ingress_pkg::*;
 (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Header in the beat stage
-  input  logic                                   i_rx_fire,
-  input  logic [7:0]                             i_rx_byte0,
-  input  logic                                   i_hold,
-  input  logic [31:0]                            i_beat,
-  input  logic [NUM_PORTS-1:1]                   i_beat_up,
-  output logic                                   o_wait,
-  output logic                                   o_wait_nxt,
+  input  logic                 i_rx_fire,
+  input  logic [          7:0] i_rx_byte0,
+  input  logic                 i_hold,
+  input  logic [         31:0] i_beat,
+  input  logic [NUM_PORTS-1:1] i_beat_up,
+  output logic                 o_wait,
+  output logic                 o_wait_nxt,
 
   // Parse
-  input  logic                                   i_parse,
-  input  logic                                   i_bcast,
-  input  logic                                   i_consume,
-  input  logic                                   i_bad,
-  output logic                                   o_none,
-  output logic                                   o_cur,
-  output logic [2:0]                             o_copies,
+  input  logic       i_parse,
+  input  logic       i_bcast,
+  input  logic       i_consume,
+  input  logic       i_bad,
+  output logic       o_none,
+  output logic       o_cur,
+  output logic [2:0] o_copies,
 
   // Decision and copies leaving the output stage
-  input  logic                                   i_take,
-  input  logic                                   i_head_bcast,
-  input  logic [NUM_PORTS-1:1]                   i_head_up,
-  input  logic [CELL_CNT_W-1:0]                  i_head_cells,
-  input  logic [TLP_DW_W-1:0]                    i_head_dwords,
-  input  logic                                   i_is_copy,
-  input  logic                                   i_is_drop,
-  input  logic                                   i_advance,
-  output logic [NUM_PORTS-1:1]                   o_mask,
-  output logic [NUM_PORTS-1:1]                   o_rest,
-  output logic                                   o_repl,
-  output logic [TLP_DCRED_W-1:0]                 o_repl_cells,
-  output logic [PORT_W-1:0]                      o_first_port,
-  output logic [PORT_W-1:0]                      o_next_port,
-  output logic [CELL_W-1:0]                      o_cell0,
-  output logic [CELL_W-1:0]                      o_cell1,
+  input  logic                   i_take,
+  input  logic                   i_head_bcast,
+  input  logic [  NUM_PORTS-1:1] i_head_up,
+  input  logic [ CELL_CNT_W-1:0] i_head_cells,
+  input  logic [   TLP_DW_W-1:0] i_head_dwords,
+  input  logic                   i_is_copy,
+  input  logic                   i_is_drop,
+  input  logic                   i_advance,
+  output logic [  NUM_PORTS-1:1] o_mask,
+  output logic [  NUM_PORTS-1:1] o_rest,
+  output logic                   o_repl,
+  output logic [TLP_DCRED_W-1:0] o_repl_cells,
+  output logic [     PORT_W-1:0] o_first_port,
+  output logic [     PORT_W-1:0] o_next_port,
+  output logic [     CELL_W-1:0] o_cell0,
+  output logic [     CELL_W-1:0] o_cell1,
 
   // Lookahead cells at the first write, and reserve returns
-  input  logic                                   i_copy_first,
-  input  logic [PREALLOC_UP-1:0][CELL_W-1:0]     i_pre_up_cell,
-  input  logic [NUM_PORTS-1:0]                   i_repl_ret_valid,
-  input  logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0]  i_repl_ret_cells
+  input logic                                    i_copy_first,
+  input logic [PREALLOC_UP-1:0][     CELL_W-1:0] i_pre_up_cell,
+  input logic [  NUM_PORTS-1:0]                  i_repl_ret_valid,
+  input logic [  NUM_PORTS-1:0][TLP_DCRED_W-1:0] i_repl_ret_cells
 );
 
-  localparam int ROOM_W   = $clog2(REPL_CELLS + 1);
-  localparam int SUM_W    = ROOM_W + 2;
+  localparam int ROOM_W = $clog2(REPL_CELLS + 1);
+  localparam int SUM_W = ROOM_W + 2;
   localparam int COPIES_N = NUM_PORTS - 1;
 
-  logic [NUM_PORTS-1:1]                 p1_copies;
-  logic [2:0]                           p1_count;
-  logic [9:0]                           p1_len;
-  logic                                 p1_long;
-  logic [7:0]                           p1_dw_round;
-  logic [CELL_CNT_W-1:0]                p1_cells;
-  logic [ROOM_W-1:0]                    p1_need;
-  logic                                 p1_fits;
-  logic                                 p1_is_bcast;
-  logic                                 ok_r;
-  logic                                 need_valid_r;
-  logic [ROOM_W-1:0]                    need_r;
-  logic                                 ok_nxt;
-  logic [SUM_W-1:0]                     room_base;
-  logic                                 take_room;
-  logic [ROOM_W-1:0]                    back_r;
-  logic                                 cur_r;
-  logic [2:0]                           copies_r;
-  logic [ROOM_W-1:0]                    room_r;
-  logic [ROOM_W-1:0]                    added_r;
-  logic [NUM_PORTS-1:0]                 ret_valid_r;
-  logic [NUM_PORTS-1:0][TLP_DCRED_W-1:0] ret_cells_r;
-  logic [SUM_W-1:0]                     ret_sum;
-  logic [COPIES_N-1:0][CELL_W-1:0]      cell0_r;
-  logic [COPIES_N-1:0][CELL_W-1:0]      cell1_r;
-  logic [CELL_CNT_W-1:0]                cells_r;
-  logic                                 load;
-  logic                                 take_copies;
-  logic [NUM_PORTS-1:1]                 mask;
-  logic [NUM_PORTS-1:1]                 rest_r;
-  logic                                 repl_r;
+  logic [ NUM_PORTS-1:1]                  p1_copies;
+  logic [           2:0]                  p1_count;
+  logic [           9:0]                  p1_len;
+  logic                                   p1_long;
+  logic [           7:0]                  p1_dw_round;
+  logic [CELL_CNT_W-1:0]                  p1_cells;
+  logic [    ROOM_W-1:0]                  p1_need;
+  logic                                   p1_fits;
+  logic                                   p1_is_bcast;
+  logic                                   ok_r;
+  logic                                   need_valid_r;
+  logic [    ROOM_W-1:0]                  need_r;
+  logic                                   ok_nxt;
+  logic [     SUM_W-1:0]                  room_base;
+  logic                                   take_room;
+  logic [    ROOM_W-1:0]                  back_r;
+  logic                                   cur_r;
+  logic [           2:0]                  copies_r;
+  logic [    ROOM_W-1:0]                  room_r;
+  logic [    ROOM_W-1:0]                  added_r;
+  logic [ NUM_PORTS-1:0]                  ret_valid_r;
+  logic [ NUM_PORTS-1:0][TLP_DCRED_W-1:0] ret_cells_r;
+  logic [     SUM_W-1:0]                  ret_sum;
+  logic [  COPIES_N-1:0][     CELL_W-1:0] cell0_r;
+  logic [  COPIES_N-1:0][     CELL_W-1:0] cell1_r;
+  logic [CELL_CNT_W-1:0]                  cells_r;
+  logic                                   load;
+  logic                                   take_copies;
+  logic [ NUM_PORTS-1:1]                  mask;
+  logic [ NUM_PORTS-1:1]                  rest_r;
+  logic                                   repl_r;
 
   // Type, Length and TD of the header's first dword are read
-  logic unused_beat;
+  logic                                   unused_beat;
   assign unused_beat = ^{i_beat[22:18], i_beat[15:8]};
 
   function automatic logic bcast_type(input logic [7:0] byte0);
@@ -153,9 +153,9 @@ module csw_ingress_bcast
 
   // Reserve: taken at the parse, given back by copies leaving or dropped.
   // Returns are added a cycle late, which only delays a waiting header.
-  assign take_room   = i_parse && i_bcast && i_consume && !i_bad;
-  assign take_copies = i_take && i_head_bcast && (i_is_copy || (i_head_cells != '0));
-  assign load        = take_copies || i_advance;
+  assign take_room    = i_parse && i_bcast && i_consume && !i_bad;
+  assign take_copies  = i_take && i_head_bcast && (i_is_copy || (i_head_cells != '0));
+  assign load         = take_copies || i_advance;
 
   always_comb begin
     ret_sum = '0;
@@ -229,13 +229,15 @@ module csw_ingress_bcast
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_reserve_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(room_r) <= REPL_CELLS);
-  a_reserve_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_reserve_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(room_r) <= REPL_CELLS);
+  a_reserve_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_room |-> need_valid_r && (need_r == p1_need) && (need_r <= room_r));
-  a_reserve_back : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(room_base) <= REPL_CELLS);
-  a_copy_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_reserve_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(room_base) <= REPL_CELLS);
+  a_copy_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_take && i_is_copy |-> i_head_cells == CELL_CNT_W'((i_head_dwords + TLP_DW_W'(CELL_DW - 1)) >> 3));
 `endif
 

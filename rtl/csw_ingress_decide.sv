@@ -8,127 +8,127 @@ module csw_ingress_decide
 #(
   parameter int PORT_ID = 0
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Configuration request fields, held from the parse
-  input  logic                        i_parse,
-  input  cfg_info_t                   i_cfg_info,
+  input logic      i_parse,
+  input cfg_info_t i_cfg_info,
 
   // Oldest slot
-  input  logic                        i_complete,
-  input  tlp_info_t                   i_head,
-  input  route_t                      i_head_route,
-  input  logic [CELL_CNT_W-1:0]       i_head_cells,
-  input  logic [NUM_PORTS-1:0]        i_head_up,
-  input  logic                        i_head_abandon,
-  input  logic                        i_head_overflow,
-  input  logic                        i_head_len_err,
-  input  logic                        i_head_charged,
-  input  logic                        i_head_barrier,
-  input  logic [CELL_W-1:0]           i_head_cell0,
-  input  logic [CELL_W-1:0]           i_head_cell1,
-  input  logic [CELL_W-1:0]           i_head_cell2,
-  output logic                        o_take,
-  output logic                        o_is_copy,
-  output logic                        o_is_drop,
+  input  logic                       i_complete,
+  input  tlp_info_t                  i_head,
+  input  route_t                     i_head_route,
+  input  logic      [CELL_CNT_W-1:0] i_head_cells,
+  input  logic      [ NUM_PORTS-1:0] i_head_up,
+  input  logic                       i_head_abandon,
+  input  logic                       i_head_overflow,
+  input  logic                       i_head_len_err,
+  input  logic                       i_head_charged,
+  input  logic                       i_head_barrier,
+  input  logic      [    CELL_W-1:0] i_head_cell0,
+  input  logic      [    CELL_W-1:0] i_head_cell1,
+  input  logic      [    CELL_W-1:0] i_head_cell2,
+  output logic                       o_take,
+  output logic                       o_is_copy,
+  output logic                       o_is_drop,
 
   // Broadcast copies, port 0
-  input  logic [NUM_PORTS-1:1]        i_bc_mask,
-  input  logic [NUM_PORTS-1:1]        i_bc_rest,
-  input  logic                        i_bc_repl,
-  input  logic [TLP_DCRED_W-1:0]      i_bc_repl_cells,
-  input  logic [PORT_W-1:0]           i_bc_first_port,
-  input  logic [PORT_W-1:0]           i_bc_next_port,
-  input  logic [CELL_W-1:0]           i_bc_cell0,
-  input  logic [CELL_W-1:0]           i_bc_cell1,
-  output logic                        o_advance,
+  input  logic [  NUM_PORTS-1:1] i_bc_mask,
+  input  logic [  NUM_PORTS-1:1] i_bc_rest,
+  input  logic                   i_bc_repl,
+  input  logic [TLP_DCRED_W-1:0] i_bc_repl_cells,
+  input  logic [     PORT_W-1:0] i_bc_first_port,
+  input  logic [     PORT_W-1:0] i_bc_next_port,
+  input  logic [     CELL_W-1:0] i_bc_cell0,
+  input  logic [     CELL_W-1:0] i_bc_cell1,
+  output logic                   o_advance,
 
   // Head rewrite for a UR completion
-  output logic                        o_rw_req,
-  output logic [CELL_W-1:0]           o_rw_cell,
-  output logic [RW_BITS-1:0]          o_rw_data,
-  input  logic                        i_rw_gnt,
+  output logic               o_rw_req,
+  output logic [ CELL_W-1:0] o_rw_cell,
+  output logic [RW_BITS-1:0] o_rw_data,
+  input  logic               i_rw_gnt,
 
   // Output stage state
-  output logic                        o_valid,
-  output logic                        o_more,
-  output logic                        o_barrier_done,
-  output logic [NUM_PORTS-1:0]        o_out_up,
+  output logic                 o_valid,
+  output logic                 o_more,
+  output logic                 o_barrier_done,
+  output logic [NUM_PORTS-1:0] o_out_up,
 
   // Credit return of a dropped TLP
-  output logic                        o_ret_valid,
-  output logic [1:0]                  o_ret_cls,
-  output logic [LEN_DCRED_W-1:0]      o_ret_data,
-  input  logic                        i_ret_ready,
+  output logic                   o_ret_valid,
+  output logic [            1:0] o_ret_cls,
+  output logic [LEN_DCRED_W-1:0] o_ret_data,
+  input  logic                   i_ret_ready,
 
   // Chain discard
-  output logic                        o_disc_valid,
-  output logic [CELL_W-1:0]           o_disc_cell0,
-  output logic [CELL_W-1:0]           o_disc_cell1,
-  output logic [CELL_CNT_W-1:0]       o_disc_cells,
-  input  logic                        i_disc_ready,
+  output logic                  o_disc_valid,
+  output logic [    CELL_W-1:0] o_disc_cell0,
+  output logic [    CELL_W-1:0] o_disc_cell1,
+  output logic [CELL_CNT_W-1:0] o_disc_cells,
+  input  logic                  i_disc_ready,
 
   // Enqueue
-  output logic                        o_enq_valid,
-  input  logic                        i_enq_ready,
-  output logic [PORT_W-1:0]           o_enq_port,
-  output logic [1:0]                  o_enq_cls,
-  output desc_t                       o_enq_desc,
+  output logic               o_enq_valid,
+  input  logic               i_enq_ready,
+  output logic  [PORT_W-1:0] o_enq_port,
+  output logic  [       1:0] o_enq_cls,
+  output desc_t              o_enq_desc,
 
   // Configuration requests, port 0 only
-  output logic                        o_cfg_valid,
-  input  logic                        i_cfg_ready,
-  output cfg_req_t                    o_cfg_req,
+  output logic     o_cfg_valid,
+  input  logic     i_cfg_ready,
+  output cfg_req_t o_cfg_req,
 
-  output ing_evt_t                    o_evt,
-  output svc_evt_t                    o_svc_evt
+  output ing_evt_t o_evt,
+  output svc_evt_t o_svc_evt
 );
 
   // ===========================================================================
   // Declarations
   // ===========================================================================
-  logic                     take;
-  logic                     d4_valid_r;
-  logic                     d4_enq_r;
-  logic                     d4_cfg_r;
-  logic                     d4_rw_r;
-  logic                     d4_disc_r;
-  logic                     d4_ret_r;
-  logic                     d4_barrier_r;
-  logic                     d4_done;
-  logic [PORT_W-1:0]        d4_port_r;
-  logic [1:0]               d4_cls_r;
-  logic [CELL_W-1:0]        d4_cell0_r;
-  logic [CELL_W-1:0]        d4_cell1_r;
-  logic [TLP_DW_W-1:0]      d4_dwords_r;
-  logic                     d4_tx_data_r;
-  logic                     d4_ro_r;
-  logic [1:0]               d4_ret_cls_r;
-  logic [LEN_DCRED_W-1:0]   d4_ret_data_r;
-  logic [15:0]              d4_req_id_r;
-  logic [7:0]               d4_tag_r;
-  logic                     d4_tag9_r;
-  logic                     d4_tag8_r;
-  logic [2:0]               d4_tc_r;
-  logic [2:0]               d4_attr_r;
-  logic [BUS_W-1:0]         d4_cpl_bus_r;
-  logic [CELL_W-1:0]        d4_disc_cell0_r;
-  logic [CELL_W-1:0]        d4_disc_cell1_r;
-  logic [CELL_CNT_W-1:0]    d4_disc_cells_r;
-  logic [RW_BITS-1:0]       ur_hdr;
-  logic                     more;
-  logic                     advance;
-  ing_evt_t                 evt_r;
-  svc_evt_t                 svc_evt_r;
-  logic [NUM_PORTS-1:1]     bc_mask;
-  logic [NUM_PORTS-1:1]     bc_rest;
-  logic                     bc_repl;
-  logic [TLP_DCRED_W-1:0]   bc_repl_cells;
-  logic [PORT_W-1:0]        bc_first_port;
-  logic [PORT_W-1:0]        bc_next_port;
-  logic [CELL_W-1:0]        bc_cell0;
-  logic [CELL_W-1:0]        bc_cell1;
+  logic                       take;
+  logic                       d4_valid_r;
+  logic                       d4_enq_r;
+  logic                       d4_cfg_r;
+  logic                       d4_rw_r;
+  logic                       d4_disc_r;
+  logic                       d4_ret_r;
+  logic                       d4_barrier_r;
+  logic                       d4_done;
+  logic     [     PORT_W-1:0] d4_port_r;
+  logic     [            1:0] d4_cls_r;
+  logic     [     CELL_W-1:0] d4_cell0_r;
+  logic     [     CELL_W-1:0] d4_cell1_r;
+  logic     [   TLP_DW_W-1:0] d4_dwords_r;
+  logic                       d4_tx_data_r;
+  logic                       d4_ro_r;
+  logic     [            1:0] d4_ret_cls_r;
+  logic     [LEN_DCRED_W-1:0] d4_ret_data_r;
+  logic     [           15:0] d4_req_id_r;
+  logic     [            7:0] d4_tag_r;
+  logic                       d4_tag9_r;
+  logic                       d4_tag8_r;
+  logic     [            2:0] d4_tc_r;
+  logic     [            2:0] d4_attr_r;
+  logic     [      BUS_W-1:0] d4_cpl_bus_r;
+  logic     [     CELL_W-1:0] d4_disc_cell0_r;
+  logic     [     CELL_W-1:0] d4_disc_cell1_r;
+  logic     [ CELL_CNT_W-1:0] d4_disc_cells_r;
+  logic     [    RW_BITS-1:0] ur_hdr;
+  logic                       more;
+  logic                       advance;
+  ing_evt_t                   evt_r;
+  svc_evt_t                   svc_evt_r;
+  logic     [  NUM_PORTS-1:1] bc_mask;
+  logic     [  NUM_PORTS-1:1] bc_rest;
+  logic                       bc_repl;
+  logic     [TLP_DCRED_W-1:0] bc_repl_cells;
+  logic     [     PORT_W-1:0] bc_first_port;
+  logic     [     PORT_W-1:0] bc_next_port;
+  logic     [     CELL_W-1:0] bc_cell0;
+  logic     [     CELL_W-1:0] bc_cell1;
 
   // Copies exist on port 0 alone, so the other ports drop these inputs here
   // and the copy logic folds away in a hierarchical build
@@ -145,14 +145,14 @@ module csw_ingress_decide
     logic unused_copies;
     assign unused_copies = ^{i_bc_mask, i_bc_rest, i_bc_repl, i_bc_repl_cells, i_bc_first_port,
                              i_bc_next_port, i_bc_cell0, i_bc_cell1, i_head.bcast};
-    assign bc_mask       = '0;
-    assign bc_rest       = '0;
-    assign bc_repl       = 1'b0;
+    assign bc_mask = '0;
+    assign bc_rest = '0;
+    assign bc_repl = 1'b0;
     assign bc_repl_cells = '0;
     assign bc_first_port = '0;
-    assign bc_next_port  = '0;
-    assign bc_cell0      = '0;
-    assign bc_cell1      = '0;
+    assign bc_next_port = '0;
+    assign bc_cell0 = '0;
+    assign bc_cell1 = '0;
   end
 
 
@@ -178,16 +178,16 @@ module csw_ingress_decide
   // ===========================================================================
   // Decision
   // ===========================================================================
-  tlp_info_t             head;
-  route_t                head_route;
-  logic [CELL_CNT_W-1:0] head_cells;
-  logic                  is_fwd;
-  logic                  is_local;
-  logic                  is_ur_cpl;
-  logic                  is_drop;
-  logic                  is_copy;
-  ing_evt_t              evt_nxt;
-  svc_evt_t              svc_nxt;
+  tlp_info_t                  head;
+  route_t                     head_route;
+  logic      [CELL_CNT_W-1:0] head_cells;
+  logic                       is_fwd;
+  logic                       is_local;
+  logic                       is_ur_cpl;
+  logic                       is_drop;
+  logic                       is_copy;
+  ing_evt_t                   evt_nxt;
+  svc_evt_t                   svc_nxt;
 
   always_comb begin
     head = i_head;
@@ -231,7 +231,7 @@ module csw_ingress_decide
             is_ur_cpl     = 1'b1;
             evt_nxt.ur_np = 1'b1;
           end else begin
-            is_drop          = 1'b1;
+            is_drop           = 1'b1;
             evt_nxt.ur_posted = (head.cls == CLS_P);
             evt_nxt.cpl_drop  = (head.cls == CLS_CPL);
           end
@@ -290,10 +290,12 @@ module csw_ingress_decide
 
   // UR completion header in stream byte order
   always_comb begin
-    ur_hdr[31:0]  = {8'h00,
-                     {2'b00, d4_attr_r[1:0], 4'b0000},
-                     {d4_tag9_r, d4_tc_r, d4_tag8_r, d4_attr_r[2], 2'b00},
-                     {FMT_3DW, TYPE_CPL}};
+    ur_hdr[31:0] = {
+      8'h00,
+      {2'b00, d4_attr_r[1:0], 4'b0000},
+      {d4_tag9_r, d4_tc_r, d4_tag8_r, d4_attr_r[2], 2'b00},
+      {FMT_3DW, TYPE_CPL}
+    };
     if (PORT_ID == 0) begin
       ur_hdr[63:32] = {8'h00, {CPL_UR, 5'b00000}, 8'h00, d4_cpl_bus_r};
     end else begin
@@ -302,16 +304,16 @@ module csw_ingress_decide
     ur_hdr[95:64] = {8'h00, d4_tag_r, d4_req_id_r[7:0], d4_req_id_r[15:8]};
   end
 
-  assign enq_fire  = o_enq_valid && i_enq_ready;
-  assign cfg_fire  = o_cfg_valid && i_cfg_ready;
+  assign enq_fire = o_enq_valid && i_enq_ready;
+  assign cfg_fire = o_cfg_valid && i_cfg_ready;
   assign disc_fire = o_disc_valid && i_disc_ready;
-  assign ret_fire  = o_ret_valid && i_ret_ready;
+  assign ret_fire = o_ret_valid && i_ret_ready;
   assign d4_done   = (!d4_enq_r || enq_fire) && (!d4_cfg_r || cfg_fire) && !d4_disc_r
                      && (!d4_ret_r || ret_fire) && !more;
 
   // Each further copy of a broadcast is loaded as the previous one leaves
-  assign more      = (bc_rest != '0);
-  assign advance   = (enq_fire || disc_fire) && more;
+  assign more = (bc_rest != '0);
+  assign advance = (enq_fire || disc_fire) && more;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -431,15 +433,15 @@ module csw_ingress_decide
   // ===========================================================================
   // Outputs to the port
   // ===========================================================================
-  assign o_take         = take;
-  assign o_is_copy      = is_copy;
-  assign o_is_drop      = is_drop;
-  assign o_advance      = advance;
-  assign o_rw_req       = d4_valid_r && d4_rw_r;
-  assign o_rw_cell      = d4_cell0_r;
-  assign o_rw_data      = ur_hdr;
-  assign o_valid        = d4_valid_r;
-  assign o_more         = more;
+  assign o_take = take;
+  assign o_is_copy = is_copy;
+  assign o_is_drop = is_drop;
+  assign o_advance = advance;
+  assign o_rw_req = d4_valid_r && d4_rw_r;
+  assign o_rw_cell = d4_cell0_r;
+  assign o_rw_data = ur_hdr;
+  assign o_valid = d4_valid_r;
+  assign o_more = more;
   assign o_barrier_done = d4_valid_r && d4_done && d4_barrier_r;
 
   // The output stage names the one port it still enqueues to, and the
@@ -451,19 +453,24 @@ module csw_ingress_decide
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_enq_after_rewrite : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_enq_valid |-> !d4_rw_r);
-  a_disc_has_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_disc_valid |-> o_disc_cells != '0);
-  a_fwd_has_cells : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_enq_after_rewrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_enq_valid |-> !d4_rw_r);
+  a_disc_has_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_disc_valid |-> o_disc_cells != '0);
+  a_fwd_has_cells :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && (is_fwd || is_local || is_ur_cpl) |-> head_cells != '0);
-  a_fwd_credits : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_fwd_credits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && is_fwd |-> head.credits <= LEN_DCRED_W'(32));
-  a_snapshot_fwd : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_snapshot_fwd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && is_fwd && !is_copy |-> i_head_up[head_route.port]);
-  a_snapshot_ur : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_snapshot_ur :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take && is_ur_cpl |-> i_head_up[PORT_ID]);
-  a_copies_in_order : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_copies_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_enq_valid && more |-> ((bc_rest & ((NUM_PORTS - 1)'(1) << (d4_port_r - 1'b1)))
                              == '0) && (d4_port_r != '0));
 `endif

@@ -7,31 +7,31 @@ module csw_ingress_decode
   import csw_ingress_pkg::*;
 #(
   parameter int PORT_ID = 0,
-  parameter int MEMBERS = 1                        // ports served, PORT_ID upwards
+  parameter int MEMBERS = 1   // ports served, PORT_ID upwards
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Parse, first decode stage
-  input  logic                        i_parse,
-  input  logic                        i_member,
-  input  logic [SLOT_W-1:0]           i_slot,
-  input  logic [HDR_BITS-1:0]         i_hdr,
-  input  logic [9:0]                  i_power,
-  input  bridge_cfg_t [NUM_PORTS-1:0] i_bridge_cfg,
-  input  logic [NUM_PORTS-1:0]        i_port_up,
+  input logic                        i_parse,
+  input logic                        i_member,
+  input logic        [   SLOT_W-1:0] i_slot,
+  input logic        [ HDR_BITS-1:0] i_hdr,
+  input logic        [          9:0] i_power,
+  input bridge_cfg_t [NUM_PORTS-1:0] i_bridge_cfg,
+  input logic        [NUM_PORTS-1:0] i_port_up,
 
-  output tlp_info_t                   o_info,
-  output cfg_info_t                   o_cfg,
-  output logic [NEED_W-1:0]           o_need,
-  output logic [LEN_W-1:0]            o_implied_dw,
-  output logic                        o_convert,
+  output tlp_info_t              o_info,
+  output cfg_info_t              o_cfg,
+  output logic      [NEED_W-1:0] o_need,
+  output logic      [ LEN_W-1:0] o_implied_dw,
+  output logic                   o_convert,
 
   // Route, second decode stage
-  output logic                        o_route_valid,
-  output logic                        o_route_member,
-  output logic [SLOT_W-1:0]           o_route_slot,
-  output route_t                      o_route
+  output logic                o_route_valid,
+  output logic                o_route_member,
+  output logic   [SLOT_W-1:0] o_route_slot,
+  output route_t              o_route
 );
 
   localparam int BRIDGES = NUM_PORTS;
@@ -41,9 +41,9 @@ module csw_ingress_decode
   // ===========================================================================
   // A shared decoder serves two downstream ports, so the fields of the
   // ingress bridge are picked by the member that holds the parse.
-  logic [PORT_W-1:0]  own_port;
+  logic [ PORT_W-1:0] own_port;
   logic [BRIDGES-1:0] own_mask;
-  logic [2:0]         own_mps;
+  logic [        2:0] own_mps;
   logic               own_master;
   logic               own_d3hot;
 
@@ -55,10 +55,10 @@ module csw_ingress_decode
     assign own_port      = PORT_W'(PORT_ID);
   end
 
-  assign own_mask = BRIDGES'(1) << own_port;
-  assign own_mps        = i_bridge_cfg[own_port].mps;
-  assign own_master     = i_bridge_cfg[own_port].bus_master;
-  assign own_d3hot      = i_bridge_cfg[own_port].d3hot;
+  assign own_mask   = BRIDGES'(1) << own_port;
+  assign own_mps    = i_bridge_cfg[own_port].mps;
+  assign own_master = i_bridge_cfg[own_port].bus_master;
+  assign own_d3hot  = i_bridge_cfg[own_port].d3hot;
 
   // ===========================================================================
   // Compare helpers
@@ -86,36 +86,41 @@ module csw_ingress_decode
   // ===========================================================================
   // Header fields
   // ===========================================================================
-  logic [2:0]        fmt;
-  logic [4:0]        tlp_type;
-  logic [9:0]        len_field;
-  logic [LEN_W-1:0]  len_dw;
-  logic              hdr4;
-  logic              has_data;
-  logic              td;
-  logic [3:0]        first_be;
-  logic [3:0]        last_be;
-  logic [2:0]        tc;
-  logic [7:0]        msg_code;
-  logic [BUS_W-1:0]  bus;
-  logic [4:0]        dev;
-  logic [63:2]       addr;
+  logic [      2:0] fmt;
+  logic [      4:0] tlp_type;
+  logic [      9:0] len_field;
+  logic [LEN_W-1:0] len_dw;
+  logic             hdr4;
+  logic             has_data;
+  logic             td;
+  logic [      3:0] first_be;
+  logic [      3:0] last_be;
+  logic [      2:0] tc;
+  logic [      7:0] msg_code;
+  logic [BUS_W-1:0] bus;
+  logic [      4:0] dev;
+  logic [     63:2] addr;
 
-  assign fmt       = hdr_byte(i_hdr, 0)[7:5];
-  assign tlp_type  = hdr_byte(i_hdr, 0)[4:0];
-  assign tc        = hdr_byte(i_hdr, 1)[6:4];
-  assign td        = hdr_byte(i_hdr, 2)[7];
-  assign len_field = {hdr_byte(i_hdr, 2)[1:0], hdr_byte(i_hdr, 3)};
-  assign len_dw    = (len_field == '0) ? LEN_W'(1024) : LEN_W'(len_field);
-  assign hdr4      = fmt[0];
-  assign has_data  = fmt[1];
-  assign first_be  = hdr_byte(i_hdr, 7)[3:0];
-  assign last_be   = hdr_byte(i_hdr, 7)[7:4];
-  assign msg_code  = hdr_byte(i_hdr, 7);
-  assign bus       = hdr_byte(i_hdr, 8);
-  assign dev       = hdr_byte(i_hdr, 9)[7:3];
-  assign addr      = hdr4 ? {hdr_dword(i_hdr, 2), hdr_dword(i_hdr, 3)[31:2]}
-                          : {32'd0, hdr_dword(i_hdr, 2)[31:2]};
+  assign fmt = hdr_byte(i_hdr, 0) [7:5];
+  assign tlp_type = hdr_byte(i_hdr, 0) [4:0];
+  assign tc = hdr_byte(i_hdr, 1) [6:4];
+  assign td = hdr_byte(i_hdr, 2) [7];
+  assign len_field = {hdr_byte(i_hdr, 2) [1:0], hdr_byte(i_hdr, 3)};
+  assign len_dw = (len_field == '0) ? LEN_W'(1024) : LEN_W'(len_field);
+  assign hdr4 = fmt[0];
+  assign has_data = fmt[1];
+  assign first_be = hdr_byte(i_hdr, 7) [3:0];
+  assign last_be = hdr_byte(i_hdr, 7) [7:4];
+  assign msg_code = hdr_byte(i_hdr, 7);
+  assign bus = hdr_byte(i_hdr, 8);
+  assign dev = hdr_byte(i_hdr, 9) [7:3];
+  assign addr = hdr4 ? {hdr_dword(
+      i_hdr, 2
+  ), hdr_dword(
+      i_hdr, 3
+  ) [31:2]} : {32'd0, hdr_dword(
+      i_hdr, 2
+  ) [31:2]};
 
   // ===========================================================================
   // Type decode
@@ -130,22 +135,21 @@ module csw_ingress_decode
   logic known;
 
   always_comb begin
-    is_mem      = (tlp_type == TYPE_MEM) && (fmt[2] == 1'b0);
+    is_mem = (tlp_type == TYPE_MEM) && (fmt[2] == 1'b0);
     is_mem_lock = (tlp_type == TYPE_MEM_LK) && !fmt[2] && !has_data;
-    is_io       = (tlp_type == TYPE_IO) && !fmt[2] && !hdr4;
-    is_cfg      = ((tlp_type == TYPE_CFG0) || (tlp_type == TYPE_CFG1)) && !fmt[2] && !hdr4;
-    is_cpl      = ((tlp_type == TYPE_CPL) || (tlp_type == TYPE_CPL_LK)) && !fmt[2] && !hdr4;
+    is_io = (tlp_type == TYPE_IO) && !fmt[2] && !hdr4;
+    is_cfg = ((tlp_type == TYPE_CFG0) || (tlp_type == TYPE_CFG1)) && !fmt[2] && !hdr4;
+    is_cpl = ((tlp_type == TYPE_CPL) || (tlp_type == TYPE_CPL_LK)) && !fmt[2] && !hdr4;
     is_atomic   = ((tlp_type == TYPE_FETCHADD) || (tlp_type == TYPE_SWAP) || (tlp_type == TYPE_CAS))
                   && !fmt[2] && has_data;
-    is_msg      = (tlp_type[4:3] == TYPE_MSG_HI) && !fmt[2] && hdr4
-                  && (tlp_type[2:0] <= MSG_RT_GATH);
-    known       = is_mem || is_mem_lock || is_io || is_cfg || is_cpl || is_atomic || is_msg;
+    is_msg = (tlp_type[4:3] == TYPE_MSG_HI) && !fmt[2] && hdr4 && (tlp_type[2:0] <= MSG_RT_GATH);
+    known = is_mem || is_mem_lock || is_io || is_cfg || is_cpl || is_atomic || is_msg;
   end
 
   // ===========================================================================
   // Class, credits and size
   // ===========================================================================
-  logic [1:0]        cls;
+  logic [       1:0] cls;
   logic [NEED_W-1:0] need;
 
   always_comb begin
@@ -170,7 +174,7 @@ module csw_ingress_decode
   logic             bad_4k;
   logic             bad_cfg_io;
   logic             bad_be;
-  logic [LEN_W:0]   page_end;
+  logic [  LEN_W:0] page_end;
 
   always_comb begin
     case (own_mps)
@@ -180,9 +184,9 @@ module csw_ingress_decode
     endcase
   end
 
-  assign page_end   = {2'b00, addr[11:2]} + {1'b0, len_dw};
-  assign bad_mps    = has_data && (len_dw > mps_dw);
-  assign bad_4k     = (is_mem || is_mem_lock || is_atomic) && (page_end > (LEN_W + 1)'(1024));
+  assign page_end = {2'b00, addr[11:2]} + {1'b0, len_dw};
+  assign bad_mps = has_data && (len_dw > mps_dw);
+  assign bad_4k = (is_mem || is_mem_lock || is_atomic) && (page_end > (LEN_W + 1)'(1024));
   assign bad_cfg_io = (is_cfg || is_io) && ((len_field != 10'd1) || (last_be != 4'd0) || (tc != 3'd0));
   assign bad_be     = (is_mem || is_mem_lock)
                       && (((len_dw == LEN_W'(1)) && (last_be != 4'd0))
@@ -193,23 +197,23 @@ module csw_ingress_decode
   // ===========================================================================
   // Port services codes are accepted only with the routing and port listed
   // for them, and are unsupported otherwise.
-  route_kind_e kind;
-  logic [2:0]  msg_route;
-  logic        svc_code;
-  logic        intx_code;
-  logic        vdm_type1;
-  logic        local_ok;
-  logic        gather_ok;
-  logic        slot_power;
+  route_kind_e       kind;
+  logic        [2:0] msg_route;
+  logic              svc_code;
+  logic              intx_code;
+  logic              vdm_type1;
+  logic              local_ok;
+  logic              gather_ok;
+  logic              slot_power;
 
-  assign msg_route  = tlp_type[2:0];
-  assign intx_code  = (msg_code[7:3] == MSG_INTX_HI);
-  assign vdm_type1  = (msg_code == MSG_VDM_TYPE1);
+  assign msg_route = tlp_type[2:0];
+  assign intx_code = (msg_code[7:3] == MSG_INTX_HI);
+  assign vdm_type1 = (msg_code == MSG_VDM_TYPE1);
   assign svc_code   = (msg_code == MSG_PM_NAK) || (msg_code == MSG_PM_PME) || (msg_code == MSG_PME_OFF)
                       || (msg_code == MSG_PME_TO_ACK) || intx_code || (msg_code == MSG_SET_SLOT_PWR);
   assign slot_power = (PORT_ID == 0) && (msg_code == MSG_SET_SLOT_PWR) && has_data && (len_field == 10'd1);
-  assign local_ok   = (PORT_ID == 0) ? ((msg_code == MSG_PM_NAK) || slot_power) : intx_code;
-  assign gather_ok  = (PORT_ID != 0) && (msg_code == MSG_PME_TO_ACK);
+  assign local_ok = (PORT_ID == 0) ? ((msg_code == MSG_PM_NAK) || slot_power) : intx_code;
+  assign gather_ok = (PORT_ID != 0) && (msg_code == MSG_PME_TO_ACK);
 
   always_comb begin
     kind = RK_UR;
@@ -279,7 +283,7 @@ module csw_ingress_decode
   // bus range in its low 8 bits. The narrow pairs compare address bits 31:20
   // against the prefetchable low bits and the memory window. A port never
   // routes back to itself, so its own bridge has no comparator set.
-  logic [WIDE_W-1:0]   wide_addr;
+  logic [  WIDE_W-1:0] wide_addr;
   logic [NARROW_W-1:0] narrow_addr;
   logic                addr_hi_zero;
 
@@ -301,24 +305,24 @@ module csw_ingress_decode
 
   for (genvar b = 0; b < BRIDGES; b++) begin : g_bridge
     if ((MEMBERS > 1) || (b != PORT_ID)) begin : g_cmp
-      logic [WIDE_W-1:0] base_op;
-      logic [WIDE_W-1:0] limit_op;
-      logic [2:0]        base_above;
-      logic [2:0]        base_diff;
-      logic [2:0]        limit_above;
-      logic [2:0]        limit_diff;
-      logic              base_above_20;
-      logic              base_diff_20;
-      logic              limit_above_20;
-      logic              base_above_32;
-      logic              base_diff_32;
-      logic              limit_above_32;
-      logic              limit_diff_32;
-      logic              mem_hit;
-      logic              io_hit;
-      logic              bus_named;
-      logic              bus_hit;
-      win_cmp_t          result;
+      logic     [WIDE_W-1:0] base_op;
+      logic     [WIDE_W-1:0] limit_op;
+      logic     [       2:0] base_above;
+      logic     [       2:0] base_diff;
+      logic     [       2:0] limit_above;
+      logic     [       2:0] limit_diff;
+      logic                  base_above_20;
+      logic                  base_diff_20;
+      logic                  limit_above_20;
+      logic                  base_above_32;
+      logic                  base_diff_32;
+      logic                  limit_above_32;
+      logic                  limit_diff_32;
+      logic                  mem_hit;
+      logic                  io_hit;
+      logic                  bus_named;
+      logic                  bus_hit;
+      win_cmp_t              result;
 
       // Operands by kind
       always_comb begin
@@ -362,15 +366,17 @@ module csw_ingress_decode
       end
 
       // Narrow pairs and the small windows
-      assign mem_hit = addr_hi_zero
-                       && seg_at_least(narrow_addr, i_bridge_cfg[b].mem_base)
-                       && seg_at_least(i_bridge_cfg[b].mem_limit, narrow_addr);
-      assign io_hit  = (base_above_20 || !base_diff_20) && !limit_above_20;
+      assign mem_hit = addr_hi_zero && seg_at_least(
+          narrow_addr, i_bridge_cfg[b].mem_base
+      ) && seg_at_least(
+          i_bridge_cfg[b].mem_limit, narrow_addr
+      );
+      assign io_hit = (base_above_20 || !base_diff_20) && !limit_above_20;
 
       // A bridge whose secondary bus is still 0 claims no bus, because bus 0
       // is never below a bridge and enumeration numbers one bridge at a time
       assign bus_named = (i_bridge_cfg[b].sec_bus != '0);
-      assign bus_hit   = bus_named && (base_above[0] || !base_diff[0]) && !limit_above[0];
+      assign bus_hit = bus_named && (base_above[0] || !base_diff[0]) && !limit_above[0];
 
       always_comb begin
         case (op)
@@ -401,14 +407,14 @@ module csw_ingress_decode
   // I/O requests, its space enable). own_ok: the ingress bridge lets the
   // request through. up_ok: a request may leave through port 0. A bridge in
   // D3hot passes no request routed by address and no Type 1 request.
-  logic                 addr_req;
-  logic                 addr_kind;
-  logic [BRIDGES-1:0]   space_ok;
-  logic                 own_ok;
-  logic                 up_ok;
-  logic                 mem_kind;
-  logic                 io_kind;
-  logic                 d3_kind;
+  logic               addr_req;
+  logic               addr_kind;
+  logic [BRIDGES-1:0] space_ok;
+  logic               own_ok;
+  logic               up_ok;
+  logic               mem_kind;
+  logic               io_kind;
+  logic               d3_kind;
 
   assign mem_kind  = (kind == RK_MEM);
   assign io_kind   = (kind == RK_IO);
@@ -427,10 +433,9 @@ module csw_ingress_decode
       own_ok = (!mem_kind || i_bridge_cfg[0].mem_en)
                && (!io_kind || i_bridge_cfg[0].io_en)
                && !(addr_kind && i_bridge_cfg[0].d3hot);
-      up_ok  = 1'b0;
+      up_ok = 1'b0;
     end else begin
-      own_ok = (!addr_req || own_master)
-               && !(addr_kind && own_d3hot);
+      own_ok = (!addr_req || own_master) && !(addr_kind && own_d3hot);
       up_ok  = i_port_up[0] && (!addr_req || i_bridge_cfg[0].bus_master)
                && !(addr_kind && i_bridge_cfg[0].d3hot);
     end
@@ -497,19 +502,19 @@ module csw_ingress_decode
       o_cfg.type1    = (tlp_type == TYPE_CFG1);
       o_cfg.bus      = bus;
       o_cfg.dev      = dev;
-      o_cfg.func     = hdr_byte(i_hdr, 9)[2:0];
-      o_cfg.reg_num  = {hdr_byte(i_hdr, 10)[3:0], hdr_byte(i_hdr, 11)[7:2]};
+      o_cfg.func     = hdr_byte(i_hdr, 9) [2:0];
+      o_cfg.reg_num  = {hdr_byte(i_hdr, 10) [3:0], hdr_byte(i_hdr, 11) [7:2]};
       o_cfg.first_be = first_be;
       o_cfg.wdata    = i_hdr[96+:32];
     end
   end else begin : g_no_cfg_route
     logic unused_cfg_fields;
     assign unused_cfg_fields = (^dev) ^ (^bus_at_sec);
-    assign cfg_local = 1'b0;
-    assign cfg_ur    = 1'b1;
-    assign cfg_port  = '0;
-    assign o_convert = 1'b0;
-    assign o_cfg     = '0;
+    assign cfg_local         = 1'b0;
+    assign cfg_ur            = 1'b1;
+    assign cfg_port          = '0;
+    assign o_convert         = 1'b0;
+    assign o_cfg             = '0;
   end
 
   // ===========================================================================
@@ -522,7 +527,7 @@ module csw_ingress_decode
     o_info.cls     = cls;
     o_info.credits = LEN_DCRED_W'(need);
     o_info.dwords  = TLP_DW_W'(o_implied_dw);
-    o_info.ep      = hdr_byte(i_hdr, 2)[6];
+    o_info.ep      = hdr_byte(i_hdr, 2) [6];
     o_info.sys_err = sys_err;
     o_info.req_id  = {hdr_byte(i_hdr, 4), hdr_byte(i_hdr, 5)};
     o_info.tag     = hdr_byte(i_hdr, 6);
@@ -536,10 +541,10 @@ module csw_ingress_decode
         o_info.tag[4:3] = msg_code[1:0];
       end
     end
-    o_info.tag9    = hdr_byte(i_hdr, 1)[7];
-    o_info.tag8    = hdr_byte(i_hdr, 1)[3];
+    o_info.tag9    = hdr_byte(i_hdr, 1) [7];
+    o_info.tag8    = hdr_byte(i_hdr, 1) [3];
     o_info.tc      = tc;
-    o_info.attr    = {hdr_byte(i_hdr, 1)[2], hdr_byte(i_hdr, 2)[5:4]};
+    o_info.attr    = {hdr_byte(i_hdr, 1) [2], hdr_byte(i_hdr, 2) [5:4]};
     o_info.cpl_bus = (PORT_ID == 0) ? i_bridge_cfg[0].pri_bus : i_bridge_cfg[0].sec_bus;
     o_info.bcast   = (PORT_ID == 0) && is_msg && (msg_route == MSG_RT_BCAST);
   end
@@ -547,21 +552,21 @@ module csw_ingress_decode
   // ===========================================================================
   // Second stage: finish the window compares and route
   // ===========================================================================
-  logic                   d2_valid_r;
-  logic                   d2_member_r;
-  logic [BRIDGES-1:0]     d2_own_r;
-  logic [SLOT_W-1:0]      d2_slot_r;
-  route_kind_e            d2_kind_r;
-  logic                   d2_mem_r;
-  win_cmp_t [BRIDGES-1:0] d2_cmp_r;
-  logic [BRIDGES-1:0]     d2_space_ok_r;
-  logic                   d2_own_ok_r;
-  logic                   d2_up_ok_r;
-  logic                   d2_err_msg_r;
-  logic                   d2_err_ok_r;
-  logic                   d2_cfg_local_r;
-  logic                   d2_cfg_ur_r;
-  logic [PORT_W-1:0]      d2_cfg_port_r;
+  logic                      d2_valid_r;
+  logic                      d2_member_r;
+  logic        [BRIDGES-1:0] d2_own_r;
+  logic        [ SLOT_W-1:0] d2_slot_r;
+  route_kind_e               d2_kind_r;
+  logic                      d2_mem_r;
+  win_cmp_t    [BRIDGES-1:0] d2_cmp_r;
+  logic        [BRIDGES-1:0] d2_space_ok_r;
+  logic                      d2_own_ok_r;
+  logic                      d2_up_ok_r;
+  logic                      d2_err_msg_r;
+  logic                      d2_err_ok_r;
+  logic                      d2_cfg_local_r;
+  logic                      d2_cfg_ur_r;
+  logic        [ PORT_W-1:0] d2_cfg_port_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -634,10 +639,10 @@ module csw_ingress_decode
   assign up_free = (PORT_ID != 0) && !hit[0] && d2_up_ok_r;
 
   always_comb begin
-    target_ok = 1'b0;
+    target_ok    = 1'b0;
     o_route.port = claim ? claim_port : '0;
-    local_req = 1'b0;
-    silent    = 1'b0;
+    local_req    = 1'b0;
+    silent       = 1'b0;
     case (d2_kind_r)
       RK_MEM, RK_IO, RK_MSG_ADR: begin
         target_ok = d2_own_ok_r && (claim ? claim_ok : up_free);
@@ -684,22 +689,26 @@ module csw_ingress_decode
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_route_not_back : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_route_not_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_route_valid && (o_route.outcome == RT_FWD) |-> !d2_own_r[o_route.port]);
-  a_route_port_up : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_route_port_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_route_valid && (o_route.outcome == RT_FWD) |-> d2_space_ok_r[o_route.port]
                                                     || (o_route.port == '0));
   if (PORT_ID != 0) begin : g_no_local
-    a_no_local : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_no_local :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_route_valid |-> o_route.outcome != RT_LOCAL);
   end
-  a_convert_forwards : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_convert_forwards :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_parse && o_convert |-> !cfg_local && !cfg_ur);
-  a_own_no_hit : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    d2_valid_r |-> (hit & d2_own_r) == '0);
+  a_own_no_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) d2_valid_r |-> (hit & d2_own_r) == '0);
   if (MEMBERS == 1) begin : g_one_member
-    a_member_fixed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_parse |-> !i_member);
+    a_member_fixed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_parse |-> !i_member);
   end
 `endif
 

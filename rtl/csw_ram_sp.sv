@@ -10,8 +10,8 @@ module csw_ram_sp #(
   input  logic                     i_ce,
   input  logic                     i_we,
   input  logic [$clog2(DEPTH)-1:0] i_addr,
-  input  logic [WIDTH-1:0]         i_wdata,
-  output logic [WIDTH-1:0]         o_rdata         // valid the cycle after a read
+  input  logic [        WIDTH-1:0] i_wdata,
+  output logic [        WIDTH-1:0] o_rdata   // valid the cycle after a read
 );
 
 `ifdef CSW_ASAP7_MACROS
@@ -20,12 +20,12 @@ module csw_ram_sp #(
   // ---------------------------------------------------------------------------
   if (DEPTH == 256 && WIDTH == 256) begin : g_m256x256
     fakeram7_256x256 u_macro (
-      .clk     (i_clk),
-      .ce_in   (i_ce),
-      .we_in   (i_we),
-      .addr_in (i_addr),
-      .wd_in   (i_wdata),
-      .rd_out  (o_rdata)
+      .clk    (i_clk),
+      .ce_in  (i_ce),
+      .we_in  (i_we),
+      .addr_in(i_addr),
+      .wd_in  (i_wdata),
+      .rd_out (o_rdata)
     );
   end else if (DEPTH <= 256 && WIDTH <= 64) begin : g_m256x32
     // Narrow words take one or two 32-bit macros, upper bits padded. A
@@ -33,7 +33,7 @@ module csw_ram_sp #(
     localparam int NUM_MACROS = (WIDTH + 31) / 32;
     logic [NUM_MACROS*32-1:0] wdata_pad;
     logic [NUM_MACROS*32-1:0] rdata_pad;
-    logic [7:0]               addr_pad;
+    logic [              7:0] addr_pad;
 
     assign wdata_pad = (NUM_MACROS * 32)'(i_wdata);
     assign addr_pad  = 8'(i_addr);
@@ -41,12 +41,12 @@ module csw_ram_sp #(
 
     for (genvar m = 0; m < NUM_MACROS; m++) begin : g_macro
       fakeram7_256x32 u_macro (
-        .clk     (i_clk),
-        .ce_in   (i_ce),
-        .we_in   (i_we),
-        .addr_in (addr_pad),
-        .wd_in   (wdata_pad[m*32+:32]),
-        .rd_out  (rdata_pad[m*32+:32])
+        .clk    (i_clk),
+        .ce_in  (i_ce),
+        .we_in  (i_we),
+        .addr_in(addr_pad),
+        .wd_in  (wdata_pad[m*32+:32]),
+        .rd_out (rdata_pad[m*32+:32])
       );
     end
   end else begin : g_no_macro
@@ -56,7 +56,7 @@ module csw_ram_sp #(
   // ---------------------------------------------------------------------------
   // Behavioural model
   // ---------------------------------------------------------------------------
-  logic [WIDTH-1:0] mem_r [DEPTH];
+  logic [WIDTH-1:0] mem_r   [DEPTH];
   logic [WIDTH-1:0] rdata_r;
 
   // Read data is left undefined after a write or an idle cycle, as on the macro
@@ -66,7 +66,7 @@ module csw_ram_sp #(
         mem_r[i_addr] <= i_wdata;
         rdata_r       <= 'x;
       end else begin
-        rdata_r       <= mem_r[i_addr];
+        rdata_r <= mem_r[i_addr];
       end
     end else begin
       rdata_r <= 'x;
@@ -80,10 +80,10 @@ module csw_ram_sp #(
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_known_access : assert property (@(posedge i_clk)
-    i_ce |-> !$isunknown({i_we, i_addr}));
-  a_known_write : assert property (@(posedge i_clk)
-    i_ce && i_we |-> !$isunknown(i_wdata));
+  a_known_access :
+  assert property (@(posedge i_clk) i_ce |-> !$isunknown({i_we, i_addr}));
+  a_known_write :
+  assert property (@(posedge i_clk) i_ce && i_we |-> !$isunknown(i_wdata));
 `endif
 
 endmodule

@@ -65,11 +65,12 @@ module csw_rst
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_core_in_reset : assert property (@(posedge i_clk)
-    !i_rst_n |-> !o_rst_n_core);
-  a_fall_resets : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    link_fall |=> !o_rst_n_core);
-  a_hold_length : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_core_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_rst_n_core);
+  a_fall_resets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_fall |=> !o_rst_n_core);
+  a_hold_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     link_fall |=> !o_rst_n_core [*HOLD_CYCLES]);
 `endif
 

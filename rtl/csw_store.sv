@@ -5,48 +5,48 @@
 module csw_store
   import csw_pkg::*;
 #(
-  parameter int PORTS = NUM_PORTS,
-  parameter int CELLS = NUM_CELLS,
-  parameter int BANKS = NUM_BANKS,
+  parameter  int PORTS = NUM_PORTS,
+  parameter  int CELLS = NUM_CELLS,
+  parameter  int BANKS = NUM_BANKS,
   localparam int NW    = PORTS + 1
 ) (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Cell writers: ingress ports, then the local writer
-  output logic [NW-1:0][PREALLOC-1:0][CELL_W-1:0] o_pre_cell,
-  output logic [NW-1:0]                          o_pre_valid,
-  output logic [PREALLOC_UP-1:0][CELL_W-1:0]     o_pre_up_cell,
-  output logic                                   o_pre_up_valid,
-  input  logic [NW-1:0]                          i_wr_req,
-  input  logic [NW-1:0][CELL_W-1:0]              i_wr_cell,
-  input  logic [NW-1:0][CELL_BITS-1:0]           i_wr_data,
-  input  link_t [NW-1:0]                         i_wr_link,
-  input  logic [NW-1:0]                          i_wr_pop,
-  output logic [NW-1:0]                          o_wr_gnt,
+  output logic  [         NW-1:0][ PREALLOC-1:0][CELL_W-1:0] o_pre_cell,
+  output logic  [         NW-1:0]                            o_pre_valid,
+  output logic  [PREALLOC_UP-1:0][   CELL_W-1:0]             o_pre_up_cell,
+  output logic                                               o_pre_up_valid,
+  input  logic  [         NW-1:0]                            i_wr_req,
+  input  logic  [         NW-1:0][   CELL_W-1:0]             i_wr_cell,
+  input  logic  [         NW-1:0][CELL_BITS-1:0]             i_wr_data,
+  input  link_t [         NW-1:0]                            i_wr_link,
+  input  logic  [         NW-1:0]                            i_wr_pop,
+  output logic  [         NW-1:0]                            o_wr_gnt,
 
   // Cell readers: egress ports
-  input  logic [PORTS-1:0]                       i_rd_req,
-  input  rd_op_e [PORTS-1:0]                     i_rd_op,
-  input  logic [PORTS-1:0][CELL_W-1:0]           i_rd_cell,
-  output logic [PORTS-1:0]                       o_rd_gnt,
-  output logic [PORTS-1:0]                       o_rd_valid,
-  output logic [PORTS-1:0][CELL_BITS-1:0]        o_rd_data,
-  output link_t [PORTS-1:0]                      o_rd_link,
+  input  logic   [PORTS-1:0]                i_rd_req,
+  input  rd_op_e [PORTS-1:0]                i_rd_op,
+  input  logic   [PORTS-1:0][   CELL_W-1:0] i_rd_cell,
+  output logic   [PORTS-1:0]                o_rd_gnt,
+  output logic   [PORTS-1:0]                o_rd_valid,
+  output logic   [PORTS-1:0][CELL_BITS-1:0] o_rd_data,
+  output link_t  [PORTS-1:0]                o_rd_link,
 
   // Head frees of the egress ports
-  input  logic [PORTS-1:0]                       i_head_free,
-  input  logic [PORTS-1:0][CELL_W-1:0]           i_head_cell,
-  output logic [PORTS-1:0]                       o_head_gnt,
+  input  logic [PORTS-1:0]             i_head_free,
+  input  logic [PORTS-1:0][CELL_W-1:0] i_head_cell,
+  output logic [PORTS-1:0]             o_head_gnt,
 
   // Chain discard: ingress ports, then csw_err
-  input  logic [NW-1:0]                          i_disc_valid,
-  input  logic [NW-1:0][CELL_W-1:0]              i_disc_cell0,
-  input  logic [NW-1:0][CELL_W-1:0]              i_disc_cell1,
-  input  logic [NW-1:0][CELL_CNT_W-1:0]          i_disc_cells,
-  output logic [NW-1:0]                          o_disc_ready,
+  input  logic [NW-1:0]                 i_disc_valid,
+  input  logic [NW-1:0][    CELL_W-1:0] i_disc_cell0,
+  input  logic [NW-1:0][    CELL_W-1:0] i_disc_cell1,
+  input  logic [NW-1:0][CELL_CNT_W-1:0] i_disc_cells,
+  output logic [NW-1:0]                 o_disc_ready,
 
-  output logic [CELL_W:0]                        o_free_count
+  output logic [CELL_W:0] o_free_count
 );
 
   // ===========================================================================
@@ -56,12 +56,12 @@ module csw_store
   // ports 3 and 4 another. Port 0 and the local writer have a slot each.
   // The last reader slot serves the discard engine and the head frees of
   // every egress port, so a head free never takes a cycle from a chain read.
-  localparam int ROWS    = CELLS / BANKS;
-  localparam int ROW_W   = $clog2(ROWS);
-  localparam int BANK_W  = $clog2(BANKS);
-  localparam int PAIRS   = PORTS / 2;
-  localparam int SLOTS   = PAIRS + 2;
-  localparam int LAST    = SLOTS - 1;
+  localparam int ROWS = CELLS / BANKS;
+  localparam int ROW_W = $clog2(ROWS);
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int PAIRS = PORTS / 2;
+  localparam int SLOTS = PAIRS + 2;
+  localparam int LAST = SLOTS - 1;
 
   // Port of member m of slot s, or -1
   function automatic int slot_port(input int slot, input int member);
@@ -85,49 +85,49 @@ module csw_store
   // ===========================================================================
   // Slot requests
   // ===========================================================================
-  logic                            disc_rd_req;
-  rd_op_e                          disc_rd_op;
-  logic [CELL_W-1:0]               disc_rd_cell;
-  logic                            disc_rd_gnt;
-  logic                            last_any;
-  logic [$clog2(PORTS+1)-1:0]      last_sel;
-  logic [PORTS:0][CELL_W-1:0]      last_cell;
+  logic                                     disc_rd_req;
+  rd_op_e                                   disc_rd_op;
+  logic   [         CELL_W-1:0]             disc_rd_cell;
+  logic                                     disc_rd_gnt;
+  logic                                     last_any;
+  logic   [$clog2(PORTS+1)-1:0]             last_sel;
+  logic   [            PORTS:0][CELL_W-1:0] last_cell;
 
   assign last_cell = {i_head_cell, disc_rd_cell};
 
-  logic [SLOTS-1:0]                wr_req;
-  logic [SLOTS-1:0]                wr_sel;
-  logic [SLOTS-1:0][CELL_W-1:0]    wr_cell;
-  logic [SLOTS-1:0][ROW_W-1:0]     wr_row;
-  logic [SLOTS-1:0][CELL_BITS-1:0] wr_data;
-  link_t [SLOTS-1:0]               wr_link;
-  logic [SLOTS-1:0]                wr_gnt;
+  logic   [SLOTS-1:0]                wr_req;
+  logic   [SLOTS-1:0]                wr_sel;
+  logic   [SLOTS-1:0][   CELL_W-1:0] wr_cell;
+  logic   [SLOTS-1:0][    ROW_W-1:0] wr_row;
+  logic   [SLOTS-1:0][CELL_BITS-1:0] wr_data;
+  link_t  [SLOTS-1:0]                wr_link;
+  logic   [SLOTS-1:0]                wr_gnt;
 
-  logic [SLOTS-1:0]                rd_req;
-  logic [SLOTS-1:0]                rd_sel;
-  logic [SLOTS-1:0][CELL_W-1:0]    rd_cell;
-  logic [SLOTS-1:0][ROW_W-1:0]     rd_row;
-  rd_op_e [SLOTS-1:0]              rd_op;
-  logic [SLOTS-1:0]                rd_access;
-  logic [SLOTS-1:0]                rd_free;
-  logic [SLOTS-1:0]                rd_gnt;
-  logic [SLOTS-1:0]                rd_skip;
-  logic [SLOTS-1:0][BANK_W-1:0]    owe_bank;
+  logic   [SLOTS-1:0]                rd_req;
+  logic   [SLOTS-1:0]                rd_sel;
+  logic   [SLOTS-1:0][   CELL_W-1:0] rd_cell;
+  logic   [SLOTS-1:0][    ROW_W-1:0] rd_row;
+  rd_op_e [SLOTS-1:0]                rd_op;
+  logic   [SLOTS-1:0]                rd_access;
+  logic   [SLOTS-1:0]                rd_free;
+  logic   [SLOTS-1:0]                rd_gnt;
+  logic   [SLOTS-1:0]                rd_skip;
+  logic   [SLOTS-1:0][   BANK_W-1:0] owe_bank;
 
   // Banks a writer takes this cycle, known before any reader pick
-  logic [BANKS-1:0][SLOTS-1:0]     bank_wr_req;
-  logic [BANKS-1:0]                bank_owed;
-  logic [BANKS-1:0]                bank_wr_owed;
-  logic [BANKS-1:0]                bank_first;
-  logic [BANKS-1:0]                bank_busy;
-  logic [BANKS-1:0]                bank_rd_owe;
+  logic   [BANKS-1:0][    SLOTS-1:0] bank_wr_req;
+  logic   [BANKS-1:0]                bank_owed;
+  logic   [BANKS-1:0]                bank_wr_owed;
+  logic   [BANKS-1:0]                bank_first;
+  logic   [BANKS-1:0]                bank_busy;
+  logic   [BANKS-1:0]                bank_rd_owe;
 
   // Pair members take turns, picked before the bank arbiters so the grant
   // stays in the request cycle. The turn passes only when the slot is granted.
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    localparam int M0   = slot_port(s, 0);
-    localparam int M1   = slot_port(s, 1);
-    localparam int WM0  = (s == LAST) ? NW - 1 : M0;
+    localparam int M0 = slot_port(s, 0);
+    localparam int M1 = slot_port(s, 1);
+    localparam int WM0 = (s == LAST) ? NW - 1 : M0;
 
     // Writer slot
     if (M1 >= 0) begin : g_wr_pair
@@ -179,17 +179,17 @@ module csw_store
       // Pass over the preferred member when a writer holds its bank and the
       // other member's bank is free. The cycle was lost to that member anyway,
       // and its bank owes it the next cycle, so its wait does not grow.
-      assign busy0       = bank_busy[i_rd_cell[M0][BANK_W-1:0]];
-      assign busy1       = bank_busy[i_rd_cell[M1][BANK_W-1:0]];
+      assign busy0 = bank_busy[i_rd_cell[M0][BANK_W-1:0]];
+      assign busy1 = bank_busy[i_rd_cell[M1][BANK_W-1:0]];
       assign skip        = i_rd_req[M0] && i_rd_req[M1]
                         && (turn_r ? (busy1 && !busy0) : (busy0 && !busy1));
-      assign rd_skip[s]  = skip;
+      assign rd_skip[s] = skip;
       assign owe_bank[s] = turn_r ? i_rd_cell[M1][BANK_W-1:0] : i_rd_cell[M0][BANK_W-1:0];
 
-      assign rd_sel[s]   = i_rd_req[M1] && (!i_rd_req[M0] || (turn_r != skip));
-      assign rd_req[s]   = i_rd_req[M0] || i_rd_req[M1];
-      assign rd_cell[s]  = rd_sel[s] ? i_rd_cell[M1] : i_rd_cell[M0];
-      assign rd_op[s]    = rd_sel[s] ? i_rd_op[M1] : i_rd_op[M0];
+      assign rd_sel[s] = i_rd_req[M1] && (!i_rd_req[M0] || (turn_r != skip));
+      assign rd_req[s] = i_rd_req[M0] || i_rd_req[M1];
+      assign rd_cell[s] = rd_sel[s] ? i_rd_cell[M1] : i_rd_cell[M0];
+      assign rd_op[s] = rd_sel[s] ? i_rd_op[M1] : i_rd_op[M0];
     end else begin : g_rd_one
       assign rd_sel[s]   = 1'b0;
       assign rd_skip[s]  = 1'b0;
@@ -222,14 +222,14 @@ module csw_store
   // Discard engine and head frees take turns on the last slot, and the turn
   // passes only when the slot is granted.
   csw_store_arb #(
-    .N (PORTS + 1)
+    .N(PORTS + 1)
   ) u_last_arb (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_req     ({i_head_free, disc_rd_req}),
-    .i_advance (rd_gnt[LAST]),
-    .o_valid   (last_any),
-    .o_sel     (last_sel)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_req    ({i_head_free, disc_rd_req}),
+    .i_advance(rd_gnt[LAST]),
+    .o_valid  (last_any),
+    .o_sel    (last_sel)
   );
 
   assign disc_rd_gnt = rd_gnt[LAST] && (last_sel == '0);
@@ -243,18 +243,18 @@ module csw_store
   // ===========================================================================
   // Banks
   // ===========================================================================
-  logic [BANKS-1:0][SLOTS-1:0]     bank_wr_gnt;
-  logic [BANKS-1:0][SLOTS-1:0]     bank_rd_req;
-  logic [BANKS-1:0][SLOTS-1:0]     bank_rd_gnt;
-  logic [BANKS-1:0][CELL_BITS-1:0] bank_data;
-  link_t [BANKS-1:0]               bank_link;
-  logic [BANKS-1:0]                bank_free_valid;
-  logic [BANKS-1:0][ROW_W-1:0]     bank_free_row;
+  logic  [BANKS-1:0][    SLOTS-1:0] bank_wr_gnt;
+  logic  [BANKS-1:0][    SLOTS-1:0] bank_rd_req;
+  logic  [BANKS-1:0][    SLOTS-1:0] bank_rd_gnt;
+  logic  [BANKS-1:0][CELL_BITS-1:0] bank_data;
+  link_t [BANKS-1:0]                bank_link;
+  logic  [BANKS-1:0]                bank_free_valid;
+  logic  [BANKS-1:0][    ROW_W-1:0] bank_free_row;
 
   // Egress 0 goes ahead of the pair writers on a bank that owes neither
   // group, never ahead of ingress 0 or the local writer. Both groups' owed
   // flags keep the alternation under contention, so no wait bound grows.
-  localparam logic [SLOTS-1:0] PAIR_WRITERS = {1'b0, {(SLOTS - 2){1'b1}}, 1'b0};
+  localparam logic [SLOTS-1:0] PAIR_WRITERS = {1'b0, {(SLOTS - 2) {1'b1}}, 1'b0};
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
@@ -291,30 +291,30 @@ module csw_store
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     csw_store_bank #(
-      .WSLOTS (SLOTS),
-      .RSLOTS (SLOTS),
-      .ROWS   (ROWS)
+      .WSLOTS(SLOTS),
+      .RSLOTS(SLOTS),
+      .ROWS  (ROWS)
     ) u_bank (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_wr_req      (bank_wr_req[b]),
-      .i_wr_row      (wr_row),
-      .i_wr_data     (wr_data),
-      .i_wr_link     (wr_link),
-      .o_wr_gnt      (bank_wr_gnt[b]),
-      .i_rd_req      (bank_rd_req[b]),
-      .i_rd_row      (rd_row),
-      .i_rd_access   (rd_access),
-      .i_rd_free     (rd_free),
-      .i_rd_owe      (bank_rd_owe[b]),
-      .i_rd_first    (bank_first[b]),
-      .o_rd_gnt      (bank_rd_gnt[b]),
-      .o_reader_owed (bank_owed[b]),
-      .o_writer_owed (bank_wr_owed[b]),
-      .o_rd_data     (bank_data[b]),
-      .o_rd_link     (bank_link[b]),
-      .o_free_valid  (bank_free_valid[b]),
-      .o_free_row    (bank_free_row[b])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_wr_req     (bank_wr_req[b]),
+      .i_wr_row     (wr_row),
+      .i_wr_data    (wr_data),
+      .i_wr_link    (wr_link),
+      .o_wr_gnt     (bank_wr_gnt[b]),
+      .i_rd_req     (bank_rd_req[b]),
+      .i_rd_row     (rd_row),
+      .i_rd_access  (rd_access),
+      .i_rd_free    (rd_free),
+      .i_rd_owe     (bank_rd_owe[b]),
+      .i_rd_first   (bank_first[b]),
+      .o_rd_gnt     (bank_rd_gnt[b]),
+      .o_reader_owed(bank_owed[b]),
+      .o_writer_owed(bank_wr_owed[b]),
+      .o_rd_data    (bank_data[b]),
+      .o_rd_link    (bank_link[b]),
+      .o_free_valid (bank_free_valid[b]),
+      .o_free_row   (bank_free_row[b])
     );
   end
 
@@ -325,11 +325,11 @@ module csw_store
   // reader's own storage, so the select is the bank of last cycle's grant.
   // Both members of a pair see the same data and link, and the valid only
   // rises for the member that was granted.
-  logic [SLOTS-1:0]                  ret_valid_r;
-  logic [SLOTS-1:0]                  ret_sel_r;
-  logic [SLOTS-1:0][BANK_W-1:0]      ret_bank_r;
-  link_t [SLOTS-1:0]                 ret_link;
-  logic [LAST-1:0][CELL_BITS-1:0]    ret_data;
+  logic  [SLOTS-1:0]                ret_valid_r;
+  logic  [SLOTS-1:0]                ret_sel_r;
+  logic  [SLOTS-1:0][   BANK_W-1:0] ret_bank_r;
+  link_t [SLOTS-1:0]                ret_link;
+  logic  [ LAST-1:0][CELL_BITS-1:0] ret_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -367,21 +367,21 @@ module csw_store
   // Chain discard
   // ===========================================================================
   csw_store_discard #(
-    .SOURCES (NW)
+    .SOURCES(NW)
   ) u_discard (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .i_disc_valid (i_disc_valid),
-    .i_disc_cell0 (i_disc_cell0),
-    .i_disc_cell1 (i_disc_cell1),
-    .i_disc_cells (i_disc_cells),
-    .o_disc_ready (o_disc_ready),
-    .o_rd_req     (disc_rd_req),
-    .o_rd_op      (disc_rd_op),
-    .o_rd_cell    (disc_rd_cell),
-    .i_rd_gnt     (disc_rd_gnt),
-    .i_rd_valid   (ret_valid_r[LAST]),
-    .i_rd_link    (ret_link[LAST])
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_disc_valid(i_disc_valid),
+    .i_disc_cell0(i_disc_cell0),
+    .i_disc_cell1(i_disc_cell1),
+    .i_disc_cells(i_disc_cells),
+    .o_disc_ready(o_disc_ready),
+    .o_rd_req    (disc_rd_req),
+    .o_rd_op     (disc_rd_op),
+    .o_rd_cell   (disc_rd_cell),
+    .i_rd_gnt    (disc_rd_gnt),
+    .i_rd_valid  (ret_valid_r[LAST]),
+    .i_rd_link   (ret_link[LAST])
   );
 
   // ===========================================================================
@@ -395,22 +395,22 @@ module csw_store
   logic                            up_valid;
 
   csw_store_free #(
-    .WRITERS  (NW),
-    .CELLS    (CELLS),
-    .BANKS    (BANKS),
-    .UP_DEPTH (UP_DEPTH)
+    .WRITERS (NW),
+    .CELLS   (CELLS),
+    .BANKS   (BANKS),
+    .UP_DEPTH(UP_DEPTH)
   ) u_free (
-    .i_clk        (i_clk),
-    .i_rst_n      (i_rst_n),
-    .o_pre_cell   (o_pre_cell),
-    .o_pre_valid  (o_pre_valid),
-    .o_up_cell    (up_cell),
-    .o_up_valid   (up_valid),
-    .i_pop_req    (i_wr_req & i_wr_pop),
-    .i_pop        (o_wr_gnt & i_wr_pop),
-    .i_free_valid (bank_free_valid),
-    .i_free_row   (bank_free_row),
-    .o_free_count (o_free_count)
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .o_pre_cell  (o_pre_cell),
+    .o_pre_valid (o_pre_valid),
+    .o_up_cell   (up_cell),
+    .o_up_valid  (up_valid),
+    .i_pop_req   (i_wr_req & i_wr_pop),
+    .i_pop       (o_wr_gnt & i_wr_pop),
+    .i_free_valid(bank_free_valid),
+    .i_free_row  (bank_free_row),
+    .o_free_count(o_free_count)
   );
 
   if (UP_DEPTH == PREALLOC_UP) begin : g_up
@@ -431,18 +431,18 @@ module csw_store
 
   // Shadow of cells held by chains, of cells written since allocation, and of
   // cells freed by a read whose data is still on its way out
-  logic [CELLS-1:0]              owned_sh;
-  logic [CELLS-1:0]              written_sh;
-  logic [CELLS-1:0]              freed_now;
-  logic [RD_LAT-1:0][CELLS-1:0]  freed_recent_sh;
-  logic [SLOTS-1:0]              id_range_bad;
-  logic [SLOTS-1:0]              read_unwritten;
-  logic [SLOTS-1:0]              free_unowned;
-  logic [NW-1:0]                 write_unowned;
-  logic [NW-1:0]                 pop_owned;
-  logic [NW-1:0]                 reuse_in_flight;
-  logic [BANKS-1:0]              bank_free_bad;
-  logic [SLOTS-1:0][BANKS-1:0]   slot_bank_gnt;
+  logic [ CELLS-1:0]            owned_sh;
+  logic [ CELLS-1:0]            written_sh;
+  logic [ CELLS-1:0]            freed_now;
+  logic [RD_LAT-1:0][CELLS-1:0] freed_recent_sh;
+  logic [ SLOTS-1:0]            id_range_bad;
+  logic [ SLOTS-1:0]            read_unwritten;
+  logic [ SLOTS-1:0]            free_unowned;
+  logic [    NW-1:0]            write_unowned;
+  logic [    NW-1:0]            pop_owned;
+  logic [    NW-1:0]            reuse_in_flight;
+  logic [ BANKS-1:0]            bank_free_bad;
+  logic [ SLOTS-1:0][BANKS-1:0] slot_bank_gnt;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -489,11 +489,11 @@ module csw_store
       id_range_bad[s]   = (wr_req[s] && 32'(wr_cell[s]) >= CELLS)
                        || (rd_req[s] && 32'(rd_cell[s]) >= CELLS);
       read_unwritten[s] = rd_gnt[s] && rd_access[s] && !written_sh[rd_cell[s][ID_W-1:0]];
-      free_unowned[s]   = rd_gnt[s] && rd_free[s] && !owned_sh[rd_cell[s][ID_W-1:0]];
+      free_unowned[s] = rd_gnt[s] && rd_free[s] && !owned_sh[rd_cell[s][ID_W-1:0]];
     end
     for (int w = 0; w < NW; w++) begin
-      write_unowned[w] = o_wr_gnt[w] && !i_wr_pop[w] && !owned_sh[i_wr_cell[w][ID_W-1:0]];
-      pop_owned[w]     = o_wr_gnt[w] && i_wr_pop[w] && owned_sh[i_wr_cell[w][ID_W-1:0]];
+      write_unowned[w]   = o_wr_gnt[w] && !i_wr_pop[w] && !owned_sh[i_wr_cell[w][ID_W-1:0]];
+      pop_owned[w]       = o_wr_gnt[w] && i_wr_pop[w] && owned_sh[i_wr_cell[w][ID_W-1:0]];
       reuse_in_flight[w] = 1'b0;
       for (int k = 0; k < RD_LAT; k++) begin
         reuse_in_flight[w] = reuse_in_flight[w]
@@ -506,52 +506,68 @@ module csw_store
   end
 
   // Ownership, one expression each
-  a_id_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    id_range_bad == '0);
-  a_read_after_write : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    read_unwritten == '0);
-  a_rewrite_owned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    write_unowned == '0);
-  a_pop_unowned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pop_owned == '0);
-  a_free_owned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_unowned == '0);
-  a_conserve_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'($countones(owned_sh)) + 32'(o_free_count) == CELLS);
-  a_grant_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_id_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) id_range_bad == '0);
+  a_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_unwritten == '0);
+  a_rewrite_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_unowned == '0);
+  a_pop_unowned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_owned == '0);
+  a_free_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_unowned == '0);
+  a_conserve_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
+      owned_sh
+  )) + 32'(o_free_count) == CELLS);
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_wr_gnt & ~i_wr_req) == '0 && (o_rd_gnt & ~i_rd_req) == '0 && (o_head_gnt & ~i_head_free) == '0);
-  a_last_one_grant : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({o_head_gnt, disc_rd_gnt}));
-  a_bank_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bank_free_bad == '0);
+  a_last_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_head_gnt, disc_rd_gnt}));
+  a_bank_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_free_bad == '0);
 
   // A cell freed at its read grant is written again only after its data has
   // been registered, so the allocation pipeline must stay longer than RD_LAT.
-  a_reuse_after_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    reuse_in_flight == '0);
+  a_reuse_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reuse_in_flight == '0);
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
-    a_slot_write_once : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $onehot0(slot_bank_gnt[s]));
+    a_slot_write_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_bank_gnt[s]));
   end
 
   for (genvar w = 0; w < NW; w++) begin : g_writer_check
-    a_pop_head : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_pop_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_req[w] && i_wr_pop[w] |-> o_pre_valid[w] && i_wr_cell[w] == o_pre_cell[w][0]);
-    a_write_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_write_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_req[w] && !o_wr_gnt[w] |=> i_wr_req[w]
-        && $stable(i_wr_cell[w]) && $stable(i_wr_pop[w]));
+        && $stable(
+        i_wr_cell[w]
+    ) && $stable(
+        i_wr_pop[w]
+    ));
   end
 
   for (genvar r = 0; r < PORTS; r++) begin : g_reader_check
-    a_read_latency : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_read_latency :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_gnt[r] && i_rd_op[r] != RD_FREE |-> ##RD_LAT o_rd_valid[r]);
-    a_read_return : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_valid[r] |-> $past(o_rd_gnt[r] && i_rd_op[r] != RD_FREE, RD_LAT));
-    a_rd_op_legal : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_read_return :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid[r] |-> $past(
+        o_rd_gnt[r] && i_rd_op[r] != RD_FREE, RD_LAT
+    ));
+    a_rd_op_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rd_req[r] |-> i_rd_op[r] inside {RD_READ, RD_READ_FREE, RD_FREE});
-    a_head_hold : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_head_free[r] && !o_head_gnt[r] |=> i_head_free[r] && $stable(i_head_cell[r]));
+    a_head_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_free[r] && !o_head_gnt[r] |=> i_head_free[r] && $stable(
+        i_head_cell[r]
+    ));
   end
 `endif
 

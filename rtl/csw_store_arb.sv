@@ -3,13 +3,13 @@
 // =============================================================================
 
 module csw_store_arb #(
-  parameter int  N     = 4,
+  parameter  int N     = 4,
   localparam int SEL_W = (N > 1) ? $clog2(N) : 1
 ) (
   input  logic             i_clk,
   input  logic             i_rst_n,
-  input  logic [N-1:0]     i_req,
-  input  logic             i_advance,              // grant taken, move priority past it
+  input  logic [    N-1:0] i_req,
+  input  logic             i_advance,  // grant taken, move priority past it
   output logic             o_valid,
   output logic [SEL_W-1:0] o_sel
 );
@@ -18,8 +18,8 @@ module csw_store_arb #(
   // Priority from the pointer upward, then wrap to the lowest request
   // ===========================================================================
   // mask_r marks the requesters at or above the priority position
-  logic [N-1:0]     mask_r;
-  logic [N-1:0]     upper;
+  logic [    N-1:0] mask_r;
+  logic [    N-1:0] upper;
   logic [SEL_W-1:0] upper_sel;
   logic [SEL_W-1:0] lower_sel;
 
@@ -55,9 +55,10 @@ module csw_store_arb #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_sel_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> i_req[o_sel]);
-  a_mask_thermometer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_sel_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> i_req[o_sel]);
+  a_mask_thermometer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (mask_r & (mask_r << 1)) == (mask_r << 1) || mask_r == '0);
 `endif
 

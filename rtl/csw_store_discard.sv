@@ -7,23 +7,23 @@ module csw_store_discard
 #(
   parameter int SOURCES = 6
 ) (
-  input  logic                                i_clk,
-  input  logic                                i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic [SOURCES-1:0]                  i_disc_valid,
-  input  logic [SOURCES-1:0][CELL_W-1:0]      i_disc_cell0,
-  input  logic [SOURCES-1:0][CELL_W-1:0]      i_disc_cell1,
-  input  logic [SOURCES-1:0][CELL_CNT_W-1:0]  i_disc_cells,
-  output logic [SOURCES-1:0]                  o_disc_ready,
+  input  logic [SOURCES-1:0]                 i_disc_valid,
+  input  logic [SOURCES-1:0][    CELL_W-1:0] i_disc_cell0,
+  input  logic [SOURCES-1:0][    CELL_W-1:0] i_disc_cell1,
+  input  logic [SOURCES-1:0][CELL_CNT_W-1:0] i_disc_cells,
+  output logic [SOURCES-1:0]                 o_disc_ready,
 
-  output logic                                o_rd_req,
-  output rd_op_e                              o_rd_op,
-  output logic [CELL_W-1:0]                   o_rd_cell,
-  input  logic                                i_rd_gnt,
-  input  logic                                i_rd_valid,
+  output logic                o_rd_req,
+  output rd_op_e              o_rd_op,
+  output logic   [CELL_W-1:0] o_rd_cell,
+  input  logic                i_rd_gnt,
+  input  logic                i_rd_valid,
   // verilator lint_off UNUSEDSIGNAL
   // The walk takes cell ids only, the count bounds it
-  input  link_t                               i_rd_link
+  input  link_t               i_rd_link
   // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -32,14 +32,14 @@ module csw_store_discard
   // ===========================================================================
   localparam int QUEUE_DEPTH = 2;
 
-  logic                                   walk_valid_r;
-  logic [CELL_W-1:0]                      walk_cell_r;
-  logic                                   wait_r;
-  logic [CELL_CNT_W-1:0]                  left_r;
-  logic [QUEUE_DEPTH-1:0][CELL_W-1:0]     queue_r;
-  logic [1:0]                             count_r;
+  logic                               walk_valid_r;
+  logic [     CELL_W-1:0]             walk_cell_r;
+  logic                               wait_r;
+  logic [ CELL_CNT_W-1:0]             left_r;
+  logic [QUEUE_DEPTH-1:0][CELL_W-1:0] queue_r;
+  logic [            1:0]             count_r;
 
-  logic                                   idle;
+  logic                               idle;
 
   assign idle = !walk_valid_r && !wait_r && (count_r == '0);
 
@@ -48,21 +48,21 @@ module csw_store_discard
   // ===========================================================================
   localparam int SEL_W = $clog2(SOURCES);
   logic                  source_any;
-  logic [SEL_W-1:0]      source_sel;
+  logic [     SEL_W-1:0] source_sel;
   logic                  accept;
-  logic [CELL_W-1:0]     take_cell0;
-  logic [CELL_W-1:0]     take_cell1;
+  logic [    CELL_W-1:0] take_cell0;
+  logic [    CELL_W-1:0] take_cell1;
   logic [CELL_CNT_W-1:0] take_cells;
 
   csw_store_arb #(
-    .N (SOURCES)
+    .N(SOURCES)
   ) u_source_arb (
-    .i_clk     (i_clk),
-    .i_rst_n   (i_rst_n),
-    .i_req     (i_disc_valid),
-    .i_advance (idle),
-    .o_valid   (source_any),
-    .o_sel     (source_sel)
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_req    (i_disc_valid),
+    .i_advance(idle),
+    .o_valid  (source_any),
+    .o_sel    (source_sel)
   );
 
   assign accept     = idle && source_any;
@@ -86,7 +86,7 @@ module csw_store_discard
   logic                  two_named;
   logic [CELL_CNT_W-1:0] left_now;
   logic                  walk_now;
-  logic [CELL_W-1:0]     walk_cell;
+  logic [    CELL_W-1:0] walk_cell;
   logic                  walk_go;
   logic                  walk_take;
   logic                  free_take;
@@ -151,7 +151,7 @@ module csw_store_discard
         queue_r[0] <= queue_r[1];
       end
       if (link_back) begin
-        queue_r[count_r - 2'(free_take)] <= i_rd_link.next0;
+        queue_r[count_r-2'(free_take)] <= i_rd_link.next0;
       end
     end
   end
@@ -160,26 +160,37 @@ module csw_store_discard
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_cells_range : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_cells_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     accept |-> take_cells != '0 && take_cells <= CELL_CNT_W'(MAX_CELLS));
-  a_return_awaited : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_valid |-> wait_r);
-  a_one_walk_read : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    walk_go |-> !wait_r || link_back);
-  a_read_latency : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_return_awaited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> wait_r);
+  a_one_walk_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_go |-> !wait_r || link_back);
+  a_read_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req && i_rd_gnt && o_rd_op == RD_READ_FREE |-> ##RD_LAT i_rd_valid);
-  a_queue_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(count_r) - 32'(free_take) + 32'(link_back) <= QUEUE_DEPTH);
-  a_link_register_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    link_back |-> !walk_valid_r);
-  a_link_named : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    link_back |-> left_r != '0);
-  a_walk_read_op : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_link_register_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_back |-> !walk_valid_r);
+  a_link_named :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_back |-> left_r != '0);
+  a_walk_read_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_req && !walk_go |-> o_rd_op == RD_FREE);
   for (genvar s = 0; s < SOURCES; s++) begin : g_source_check
-    a_source_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_source_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_disc_valid[s] && !o_disc_ready[s] |=> i_disc_valid[s]
-        && $stable(i_disc_cell0[s]) && $stable(i_disc_cell1[s]) && $stable(i_disc_cells[s]));
+        && $stable(
+        i_disc_cell0[s]
+    ) && $stable(
+        i_disc_cell1[s]
+    ) && $stable(
+        i_disc_cells[s]
+    ));
   end
 `endif
 

@@ -5,44 +5,44 @@
 module csw_store_free
   import csw_pkg::*;
 #(
-  parameter int  WRITERS = 6,
-  parameter int  CELLS   = 1024,
-  parameter int  BANKS   = 4,
-  parameter int  UP_DEPTH = PREALLOC,              // cells held by writer 0
-  localparam int COUNT_W = CELL_W + 1,
-  localparam int ROW_W   = $clog2(CELLS / BANKS)
+  parameter  int WRITERS  = 6,
+  parameter  int CELLS    = 1024,
+  parameter  int BANKS    = 4,
+  parameter  int UP_DEPTH = PREALLOC,              // cells held by writer 0
+  localparam int COUNT_W  = CELL_W + 1,
+  localparam int ROW_W    = $clog2(CELLS / BANKS)
 ) (
-  input  logic                                         i_clk,
-  input  logic                                         i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  output logic [WRITERS-1:0][PREALLOC-1:0][CELL_W-1:0] o_pre_cell,
-  output logic [WRITERS-1:0]                           o_pre_valid,
-  output logic [UP_DEPTH-1:0][CELL_W-1:0]              o_up_cell,
-  output logic                                         o_up_valid,
-  input  logic [WRITERS-1:0]                           i_pop_req,
-  input  logic [WRITERS-1:0]                           i_pop,
+  output logic [ WRITERS-1:0][PREALLOC-1:0][CELL_W-1:0] o_pre_cell,
+  output logic [ WRITERS-1:0]                           o_pre_valid,
+  output logic [UP_DEPTH-1:0][  CELL_W-1:0]             o_up_cell,
+  output logic                                          o_up_valid,
+  input  logic [ WRITERS-1:0]                           i_pop_req,
+  input  logic [ WRITERS-1:0]                           i_pop,
 
-  input  logic [BANKS-1:0]                             i_free_valid,
-  input  logic [BANKS-1:0][ROW_W-1:0]                  i_free_row,
+  input logic [BANKS-1:0]            i_free_valid,
+  input logic [BANKS-1:0][ROW_W-1:0] i_free_row,
 
-  output logic [COUNT_W-1:0]                           o_free_count
+  output logic [COUNT_W-1:0] o_free_count
 );
 
   // ===========================================================================
   // Geometry
   // ===========================================================================
-  localparam int ROWS       = CELLS / BANKS;
-  localparam int BANK_W     = $clog2(BANKS);
-  localparam int LANES      = 2;                   // rows per list word
-  localparam int WORD_W     = LANES * ROW_W;
+  localparam int ROWS = CELLS / BANKS;
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int LANES = 2;  // rows per list word
+  localparam int WORD_W = LANES * ROW_W;
   localparam int LIST_WORDS = (ROWS / LANES > 2) ? ROWS / LANES : 2;
-  localparam int LIST_W     = $clog2(LIST_WORDS);
-  localparam int HELD       = (WRITERS - 1) * PREALLOC + UP_DEPTH;
-  localparam int DEPTH_MAX  = (UP_DEPTH > PREALLOC) ? UP_DEPTH : PREALLOC;
+  localparam int LIST_W = $clog2(LIST_WORDS);
+  localparam int HELD = (WRITERS - 1) * PREALLOC + UP_DEPTH;
+  localparam int DEPTH_MAX = (UP_DEPTH > PREALLOC) ? UP_DEPTH : PREALLOC;
 
   // Writers start with cells 0 to HELD-1 when the store is large enough, so
   // o_pre_valid is high in the first cycle after reset.
-  localparam bit PRELOAD    = (2 * HELD <= CELLS);
+  localparam bit PRELOAD = (2 * HELD <= CELLS);
 
   // Rows of a bank taken by the preload, where its counter starts
   function automatic int fresh_start(input int bank);
@@ -66,24 +66,24 @@ module csw_store_free
   // word for the list RAM. An empty out stage is refilled from the in stage,
   // or from the RAM when nothing is staged. Until its counter wraps a bank
   // also hands out fresh rows, so the RAM is never initialised.
-  logic [BANKS-1:0]                       head_valid;
-  logic [BANKS-1:0][ROW_W-1:0]            head_row;
-  logic [BANKS-1:0]                       take;
+  logic [BANKS-1:0]                        head_valid;
+  logic [BANKS-1:0][ ROW_W-1:0]            head_row;
+  logic [BANKS-1:0]                        take;
 
-  logic [BANKS-1:0]                       fr_valid_r;
-  logic [BANKS-1:0][ROW_W-1:0]            fr_row_r;
-  logic [BANKS-1:0]                       in_valid_r;
-  logic [BANKS-1:0][ROW_W-1:0]            in_row_r;
-  logic [BANKS-1:0][LANES-1:0][ROW_W-1:0] out_row_r;
-  logic [BANKS-1:0][LANES-1:0]            out_mask_r;
-  logic [BANKS-1:0][LIST_W:0]             words_r;
-  logic [BANKS-1:0]                       rd_pending_r;
-  logic [BANKS-1:0][ROW_W:0]              fresh_r;
+  logic [BANKS-1:0]                        fr_valid_r;
+  logic [BANKS-1:0][ ROW_W-1:0]            fr_row_r;
+  logic [BANKS-1:0]                        in_valid_r;
+  logic [BANKS-1:0][ ROW_W-1:0]            in_row_r;
+  logic [BANKS-1:0][ LANES-1:0][ROW_W-1:0] out_row_r;
+  logic [BANKS-1:0][ LANES-1:0]            out_mask_r;
+  logic [BANKS-1:0][  LIST_W:0]            words_r;
+  logic [BANKS-1:0]                        rd_pending_r;
+  logic [BANKS-1:0][   ROW_W:0]            fresh_r;
 
-  logic [BANKS-1:0]                       ram_write;
-  logic [BANKS-1:0]                       ram_read;
-  logic [BANKS-1:0][WORD_W-1:0]           ram_rdata;
-  logic [BANKS-1:0][LANES-1:0]            out_first;
+  logic [BANKS-1:0]                        ram_write;
+  logic [BANKS-1:0]                        ram_read;
+  logic [BANKS-1:0][WORD_W-1:0]            ram_rdata;
+  logic [BANKS-1:0][ LANES-1:0]            out_first;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_list
     logic              out_empty;
@@ -91,26 +91,26 @@ module csw_store_free
     logic              to_in;
     logic              fresh_left;
     logic [LIST_W-1:0] ram_addr;
-    logic [LANES-1:0]  load_in;
-    logic [LANES-1:0]  load_free;
+    logic [ LANES-1:0] load_in;
+    logic [ LANES-1:0] load_free;
 
-    assign out_empty  = (out_mask_r[b] == '0);
-    assign out_full   = (out_mask_r[b] == '1);
+    assign out_empty = (out_mask_r[b] == '0);
+    assign out_full = (out_mask_r[b] == '1);
     assign fresh_left = !fresh_r[b][ROW_W];
 
     // Lowest out lane first, then the counter
-    assign out_first[b]  = {out_mask_r[b][1] && !out_mask_r[b][0], out_mask_r[b][0]};
+    assign out_first[b] = {out_mask_r[b][1] && !out_mask_r[b][0], out_mask_r[b][0]};
     assign head_valid[b] = !out_empty || fresh_left;
     assign head_row[b]   = out_mask_r[b][0] ? out_row_r[b][0]
                          : out_mask_r[b][1] ? out_row_r[b][1] : fresh_r[b][ROW_W-1:0];
 
     // Staging moves and RAM traffic depend on registered state only. A read
     // is issued into an empty out stage, so the word it returns has room.
-    assign to_in        = rd_pending_r[b] || out_full;
+    assign to_in = rd_pending_r[b] || out_full;
     assign ram_write[b] = to_in && fr_valid_r[b] && in_valid_r[b];
     assign ram_read[b]  = out_empty && !rd_pending_r[b] && !fr_valid_r[b] && !in_valid_r[b]
                        && (words_r[b] != '0);
-    assign ram_addr     = ram_write[b] ? words_r[b][LIST_W-1:0] : LIST_W'(words_r[b] - 1'b1);
+    assign ram_addr = ram_write[b] ? words_r[b][LIST_W-1:0] : LIST_W'(words_r[b] - 1'b1);
 
     always_comb begin
       for (int k = 0; k < LANES; k++) begin
@@ -127,15 +127,15 @@ module csw_store_free
     end
 
     csw_ram_sp #(
-      .DEPTH (LIST_WORDS),
-      .WIDTH (WORD_W)
+      .DEPTH(LIST_WORDS),
+      .WIDTH(WORD_W)
     ) u_list_ram (
-      .i_clk   (i_clk),
-      .i_ce    (ram_write[b] || ram_read[b]),
-      .i_we    (ram_write[b]),
-      .i_addr  (ram_addr),
-      .i_wdata ({fr_row_r[b], in_row_r[b]}),
-      .o_rdata (ram_rdata[b])
+      .i_clk  (i_clk),
+      .i_ce   (ram_write[b] || ram_read[b]),
+      .i_we   (ram_write[b]),
+      .i_addr (ram_addr),
+      .i_wdata({fr_row_r[b], in_row_r[b]}),
+      .o_rdata(ram_rdata[b])
     );
 
     always_ff @(posedge i_clk) begin
@@ -199,16 +199,16 @@ module csw_store_free
   logic [WRITERS-1:0][DEPTH_MAX-1:0]             slot_load;
   logic [WRITERS-1:0][DEPTH_MAX-1:0]             held_r;
   logic [WRITERS-1:0][DEPTH_MAX-1:0]             held_nxt;
-  logic [WRITERS-1:0][BANK_W-1:0]               pref_r;
-  logic [WRITERS-1:0][BANK_W-1:0]               pref_nxt;
+  logic [WRITERS-1:0][   BANK_W-1:0]             pref_r;
+  logic [WRITERS-1:0][   BANK_W-1:0]             pref_nxt;
 
-  logic [WRITERS-1:0]                           needy;
-  logic [WRITERS-1:0]                           asking;
-  logic [WRITERS-1:0]                           room;
-  logic [WRITERS-1:0]                           push;
-  logic [WRITERS-1:0][CELL_W-1:0]               push_cell;
-  logic [BANKS-1:0][WRITERS-1:0]                offer;
-  logic [BANKS-1:0][WRITERS-1:0]                pick;
+  logic [WRITERS-1:0]                            needy;
+  logic [WRITERS-1:0]                            asking;
+  logic [WRITERS-1:0]                            room;
+  logic [WRITERS-1:0]                            push;
+  logic [WRITERS-1:0][   CELL_W-1:0]             push_cell;
+  logic [  BANKS-1:0][  WRITERS-1:0]             offer;
+  logic [  BANKS-1:0][  WRITERS-1:0]             pick;
 
   always_comb begin
     for (int w = 0; w < WRITERS; w++) begin
@@ -294,11 +294,11 @@ module csw_store_free
       logic [DEPTH_MAX-1:0] insert;
       held_left = i_pop[w] ? (held_r[w] >> 1) : held_r[w];
       for (int k = 0; k < DEPTH_MAX; k++) begin
-        insert[k] = (k < depth(w)) && push[w] && !held_left[k]
-                    && (k == 0 || held_left[(k > 0) ? k - 1 : 0]);
+        insert[k] = (k < depth(w)) && push[w] && !held_left[k] &&
+            (k == 0 || held_left[(k>0)?k-1 : 0]);
         slot_load[w][k] = insert[k] || (i_pop[w] && k < depth(w) - 1);
-        slot_nxt[w][k]  = (insert[k] || k >= depth(w) - 1) ? push_cell[w]
-                                                           : slot_r[w][(k < DEPTH_MAX - 1) ? k + 1 : k];
+        slot_nxt[w][k] = (insert[k] || k >= depth(w) - 1) ? push_cell[w] :
+            slot_r[w][(k<DEPTH_MAX-1)?k+1 : k];
       end
       held_nxt[w] = held_left | insert;
     end
@@ -363,28 +363,28 @@ module csw_store_free
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  localparam int ID_W         = $clog2(CELLS);
+  localparam int ID_W = $clog2(CELLS);
   localparam int REFILL_BOUND = 64;
 
   // Shadow of every cell's state, and a copy of each list RAM
-  logic [CELLS-1:0]                        free_sh;
-  logic [CELLS-1:0]                        held_sh;
-  logic [CELLS-1:0]                        owned_sh;
-  logic [WORD_W-1:0]                       list_sh [BANKS][LIST_WORDS];
+  logic [  CELLS-1:0] free_sh;
+  logic [  CELLS-1:0] held_sh;
+  logic [  CELLS-1:0] owned_sh;
+  logic [ WORD_W-1:0] list_sh        [  BANKS] [LIST_WORDS];
 
-  logic [1:0]                              free_seen [CELLS];
-  logic [1:0]                              held_seen [CELLS];
-  logic [CELLS-1:0]                        conserve_bad;
-  logic [CELLS-1:0]                        shadow_bad;
-  logic [WRITERS-1:0]                      push_not_free;
-  logic [WRITERS-1:0]                      pop_not_held;
-  logic [BANKS-1:0]                        free_not_owned;
-  logic [COUNT_W-1:0]                      list_rows;
-  logic [WRITERS-1:0]                      refill_late;
-  int                                      short_cycles [WRITERS];
+  logic [        1:0] free_seen      [  CELLS];
+  logic [        1:0] held_seen      [  CELLS];
+  logic [  CELLS-1:0] conserve_bad;
+  logic [  CELLS-1:0] shadow_bad;
+  logic [WRITERS-1:0] push_not_free;
+  logic [WRITERS-1:0] pop_not_held;
+  logic [  BANKS-1:0] free_not_owned;
+  logic [COUNT_W-1:0] list_rows;
+  logic [WRITERS-1:0] refill_late;
+  int                 short_cycles   [WRITERS];
 
   function automatic logic [ID_W-1:0] cell_id(input logic [BANK_W-1:0] bank,
-                                             input logic [ROW_W-1:0]  row);
+                                              input logic [ROW_W-1:0] row);
     return ID_W'({row, bank});
   endfunction
 
@@ -441,29 +441,33 @@ module csw_store_free
     for (int b = 0; b < BANKS; b++) begin
       for (int r = 0; r < ROWS; r++) begin
         if (32'(fresh_r[b]) <= r) begin
-          free_seen[cell_id(BANK_W'(b), ROW_W'(r))] = bump(free_seen[cell_id(BANK_W'(b), ROW_W'(r))]);
+          free_seen[cell_id(BANK_W'(b), ROW_W'(r))] =
+              bump(free_seen[cell_id(BANK_W'(b), ROW_W'(r))]);
           list_rows = list_rows + 1'b1;
         end
       end
       if (fr_valid_r[b]) begin
-        free_seen[cell_id(BANK_W'(b), fr_row_r[b])] = bump(free_seen[cell_id(BANK_W'(b), fr_row_r[b])]);
+        free_seen[cell_id(BANK_W'(b), fr_row_r[b])] =
+            bump(free_seen[cell_id(BANK_W'(b), fr_row_r[b])]);
         list_rows = list_rows + 1'b1;
       end
       if (in_valid_r[b]) begin
-        free_seen[cell_id(BANK_W'(b), in_row_r[b])] = bump(free_seen[cell_id(BANK_W'(b), in_row_r[b])]);
+        free_seen[cell_id(BANK_W'(b), in_row_r[b])] =
+            bump(free_seen[cell_id(BANK_W'(b), in_row_r[b])]);
         list_rows = list_rows + 1'b1;
       end
       for (int k = 0; k < LANES; k++) begin
         if (out_mask_r[b][k]) begin
-          free_seen[cell_id(BANK_W'(b), out_row_r[b][k])] = bump(free_seen[cell_id(BANK_W'(b), out_row_r[b][k])]);
+          free_seen[cell_id(BANK_W'(b), out_row_r[b][k])] =
+              bump(free_seen[cell_id(BANK_W'(b), out_row_r[b][k])]);
           list_rows = list_rows + 1'b1;
         end
       end
       for (int a = 0; a < LIST_WORDS; a++) begin
         if (a < 32'(words_r[b]) + 32'(rd_pending_r[b])) begin
           for (int k = 0; k < LANES; k++) begin
-            free_seen[cell_id(BANK_W'(b), list_sh[b][a][k*ROW_W+:ROW_W])]
-              = bump(free_seen[cell_id(BANK_W'(b), list_sh[b][a][k*ROW_W+:ROW_W])]);
+            free_seen[cell_id(BANK_W'(b), list_sh[b][a][k*ROW_W+:ROW_W])] =
+                bump(free_seen[cell_id(BANK_W'(b), list_sh[b][a][k*ROW_W+:ROW_W])]);
             list_rows = list_rows + 1'b1;
           end
         end
@@ -507,44 +511,53 @@ module csw_store_free
   end
 
   // Every cell is free, held or owned, in exactly one place
-  a_conserve : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    conserve_bad == '0);
-  a_shadow : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    shadow_bad == '0);
-  a_push_free : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push_not_free == '0);
-  a_pop_held : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pop_not_held == '0);
-  a_free_owned : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_not_owned == '0);
-  a_count : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_count_r == COUNT_W'(CELLS - $countones(owned_sh)));
-  a_refill : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    refill_late == '0);
+  a_conserve :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) conserve_bad == '0);
+  a_shadow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shadow_bad == '0);
+  a_push_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_not_free == '0);
+  a_pop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_not_held == '0);
+  a_free_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_not_owned == '0);
+  a_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_count_r == COUNT_W'(CELLS - $countones(
+      owned_sh
+  )));
+  a_refill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill_late == '0);
 
   // With every writer's cells backed, a short writer always finds a row
   if (PRELOAD) begin : g_backed
-    a_alloc_backed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_alloc_backed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       free_count_r >= COUNT_W'(HELD) && !(&o_pre_valid) |-> list_rows != '0);
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_check
-    a_load_empty : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_load_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_pending_r[b] |-> out_mask_r[b] == '0);
-    a_list_bound : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_list_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(words_r[b]) <= LIST_WORDS && !(ram_write[b] && ram_read[b]));
-    a_take_valid : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take[b] |-> head_valid[b]);
+    a_take_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) take[b] |-> head_valid[b]);
   end
 
   for (genvar w = 0; w < WRITERS; w++) begin : g_writer_check
-    a_pop_filled : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop[w] |-> held_r[w][0]);
-    a_pop_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pop[w] |-> i_pop_req[w]);
-    a_held_packed : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_pop_filled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[w] |-> held_r[w][0]);
+    a_pop_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[w] |-> i_pop_req[w]);
+    a_held_packed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((held_r[w] & (held_r[w] + 1'b1)) == '0)
-      && ((held_r[w] & ~DEPTH_MAX'((1 << depth(w)) - 1)) == '0));
+      && ((held_r[w] & ~DEPTH_MAX'((1 << depth(
+        w
+    )) - 1)) == '0));
   end
 `endif
 

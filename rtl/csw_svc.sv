@@ -8,73 +8,73 @@ module csw_svc
   parameter bit HOTPLUG_EN = 1'b1,
   parameter bit INTX_EN    = 1'b1
 ) (
-  input  logic                                   i_clk,
-  input  logic                                   i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   // Local messages received
-  input  svc_evt_t [NUM_PORTS-1:0]               i_svc_evt,
-  input  logic [NUM_PORTS-1:0]                   i_link_up,
+  input svc_evt_t [NUM_PORTS-1:0] i_svc_evt,
+  input logic     [NUM_PORTS-1:0] i_link_up,
 
   // Slot signals, ports 1 to 4
-  input  logic [NUM_PORTS-1:1]                   i_attn_button,
-  input  logic [NUM_PORTS-1:1]                   i_presence,
-  input  logic [NUM_PORTS-1:1]                   i_mrl_open,
-  input  logic [NUM_PORTS-1:1]                   i_power_fault,
-  output logic [NUM_PORTS-1:1]                   o_power_on,
-  output logic [NUM_PORTS-1:1][1:0]              o_attn_ind,
-  output logic [NUM_PORTS-1:1][1:0]              o_power_ind,
+  input  logic [NUM_PORTS-1:1]      i_attn_button,
+  input  logic [NUM_PORTS-1:1]      i_presence,
+  input  logic [NUM_PORTS-1:1]      i_mrl_open,
+  input  logic [NUM_PORTS-1:1]      i_power_fault,
+  output logic [NUM_PORTS-1:1]      o_power_on,
+  output logic [NUM_PORTS-1:1][1:0] o_attn_ind,
+  output logic [NUM_PORTS-1:1][1:0] o_power_ind,
 
   // Slot registers and bridge interrupts
-  input  slot_wr_t                               i_slot_wr,
-  output logic [NUM_PORTS-1:1][31:0]             o_slot_ctl,
-  input  logic [NUM_PORTS-1:1]                   i_int_disable,
-  output logic [NUM_PORTS-1:1]                   o_int_pending,
-  output logic [9:0]                             o_captured_power,
-  input  logic [NUM_PORTS-1:0][15:0]             i_bridge_id,
-  input  logic [NUM_PORTS-1:1]                   i_local_ret,
+  input  slot_wr_t                       i_slot_wr,
+  output logic     [NUM_PORTS-1:1][31:0] o_slot_ctl,
+  input  logic     [NUM_PORTS-1:1]       i_int_disable,
+  output logic     [NUM_PORTS-1:1]       o_int_pending,
+  output logic     [          9:0]       o_captured_power,
+  input  logic     [NUM_PORTS-1:0][15:0] i_bridge_id,
+  input  logic     [NUM_PORTS-1:1]       i_local_ret,
 
   // Generated messages
-  output logic                                   o_msg_valid,
-  input  logic                                   i_msg_ready,
-  output msg_gen_t                               o_msg
+  output logic     o_msg_valid,
+  input  logic     i_msg_ready,
+  output msg_gen_t o_msg
 );
 
-  localparam int NUM_DN    = NUM_PORTS - 1;
+  localparam int NUM_DN = NUM_PORTS - 1;
   localparam int NUM_WIRES = 4;
 
   // Slot Control and Slot Status bits (68h)
-  localparam int SC_ABP_EN   = 0;
-  localparam int SC_PFD_EN   = 1;
+  localparam int SC_ABP_EN = 0;
+  localparam int SC_PFD_EN = 1;
   localparam int SC_MRLSC_EN = 2;
-  localparam int SC_PDC_EN   = 3;
-  localparam int SC_CC_EN    = 4;
-  localparam int SC_HPI_EN   = 5;
-  localparam int SC_AIC      = 6;
-  localparam int SC_PIC      = 8;
-  localparam int SC_PCC      = 10;
+  localparam int SC_PDC_EN = 3;
+  localparam int SC_CC_EN = 4;
+  localparam int SC_HPI_EN = 5;
+  localparam int SC_AIC = 6;
+  localparam int SC_PIC = 8;
+  localparam int SC_PCC = 10;
   localparam int SC_DLLSC_EN = 12;
   localparam int SC_ASPL_DIS = 13;
-  localparam int SS_ABP      = 16;
-  localparam int SS_PFD      = 17;
-  localparam int SS_MRLSC    = 18;
-  localparam int SS_PDC      = 19;
-  localparam int SS_CC       = 20;
-  localparam int SS_MRLS     = 21;
-  localparam int SS_PDS      = 22;
-  localparam int SS_DLLSC    = 24;
+  localparam int SS_ABP = 16;
+  localparam int SS_PFD = 17;
+  localparam int SS_MRLSC = 18;
+  localparam int SS_PDC = 19;
+  localparam int SS_CC = 20;
+  localparam int SS_MRLS = 21;
+  localparam int SS_PDS = 22;
+  localparam int SS_DLLSC = 24;
 
   // Writable Slot Control bits and RW1C Slot Status bits
-  localparam logic [31:0] SC_RW_MASK   = 32'h0000_37FF;
+  localparam logic [31:0] SC_RW_MASK = 32'h0000_37FF;
   localparam logic [31:0] SS_RW1C_MASK = 32'h011F_0000;
 
-  localparam logic [15:0] SC_RESET = 16'h01C0;   // attention off, power indicator on
+  localparam logic [15:0] SC_RESET = 16'h01C0;  // attention off, power indicator on
 
   // Message request sources, in round-robin order
-  localparam int NUM_REQ  = 2 + NUM_DN;
-  localparam int REQ_W    = $clog2(NUM_REQ);
+  localparam int NUM_REQ = 2 + NUM_DN;
+  localparam int REQ_W = $clog2(NUM_REQ);
   localparam int REQ_INTX = 0;
-  localparam int REQ_PME  = 1;
-  localparam int REQ_SSPL = 2;                    // ports 1 to 4 follow
+  localparam int REQ_PME = 1;
+  localparam int REQ_SSPL = 2;  // ports 1 to 4 follow
 
   typedef enum logic [1:0] {
     MK_ASSERT   = 2'd0,
@@ -88,35 +88,35 @@ module csw_svc
   // ===========================================================================
   // Declarations
   // ===========================================================================
-  logic [NUM_PORTS-1:1]                 link_dn;
-  logic [NUM_PORTS-1:1]                 evt_assert;
-  logic [NUM_PORTS-1:1]                 evt_deassert;
-  logic [NUM_PORTS-1:1]                 evt_pme_ack;
-  logic                                 evt_turn_off;
-  logic                                 evt_slot_power;
+  logic      [NUM_PORTS-1:1] link_dn;
+  logic      [NUM_PORTS-1:1] evt_assert;
+  logic      [NUM_PORTS-1:1] evt_deassert;
+  logic      [NUM_PORTS-1:1] evt_pme_ack;
+  logic                      evt_turn_off;
+  logic                      evt_slot_power;
 
-  logic [NUM_PORTS-1:1]                 own_int;
-  logic [NUM_PORTS-1:1]                 sspl_req;
-  logic [NUM_WIRES-1:0]                 intx_agg;
-  logic [NUM_WIRES-1:0]                 intx_sent;
-  logic                                 intx_req;
-  logic [1:0]                           intx_wire;
-  logic                                 pme_req;
+  logic      [NUM_PORTS-1:1] own_int;
+  logic      [NUM_PORTS-1:1] sspl_req;
+  logic      [NUM_WIRES-1:0] intx_agg;
+  logic      [NUM_WIRES-1:0] intx_sent;
+  logic                      intx_req;
+  logic      [          1:0] intx_wire;
+  logic                      pme_req;
 
-  logic [NUM_REQ-1:0]                   req;
-  logic [NUM_REQ-1:0]                   grant;
-  logic                                 load;
-  logic                                 fire;
+  logic      [  NUM_REQ-1:0] req;
+  logic      [  NUM_REQ-1:0] grant;
+  logic                      load;
+  logic                      fire;
 
-  logic                                 msg_valid_r;
-  msg_kind_e                            msg_kind_r;
-  logic [1:0]                           msg_sel_r;
-  logic [7:0]                           msg_bus_r;
-  logic [15:0]                          msg_req_id;
+  logic                      msg_valid_r;
+  msg_kind_e                 msg_kind_r;
+  logic      [          1:0] msg_sel_r;
+  logic      [          7:0] msg_bus_r;
+  logic      [         15:0] msg_req_id;
 
-  logic [NUM_PORTS-1:1]                 awaited_r;
-  logic                                 ack_owed_r;
-  logic [9:0]                           captured_r;
+  logic      [NUM_PORTS-1:1] awaited_r;
+  logic                      ack_owed_r;
+  logic      [          9:0] captured_r;
 
   // ===========================================================================
   // Received message events
@@ -133,7 +133,7 @@ module csw_svc
   assign evt_turn_off   = (i_svc_evt[0].kind == SVC_TURN_OFF);
   assign evt_slot_power = (i_svc_evt[0].kind == SVC_SLOT_POWER);
 
-  assign fire = msg_valid_r && i_msg_ready;
+  assign fire           = msg_valid_r && i_msg_ready;
 
   // ===========================================================================
   // Hot-plug slots
@@ -179,12 +179,12 @@ module csw_svc
       logic        sspl_queued_r;
 
       csw_sync #(
-        .WIDTH (4)
+        .WIDTH(4)
       ) u_sync (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .i_async ({i_attn_button[k], i_power_fault[k], i_mrl_open[k], i_presence[k]}),
-        .o_sync  ({attn, fault, mrl, present})
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_async({i_attn_button[k], i_power_fault[k], i_mrl_open[k], i_presence[k]}),
+        .o_sync ({attn, fault, mrl, present})
       );
 
       always_ff @(posedge i_clk) begin
@@ -207,8 +207,9 @@ module csw_svc
       assign link_edge = settled && (i_link_up[k] ^ link_prev_r);
 
       // Byte-enabled write of the RW bits
-      assign wr_mask = {{8{i_slot_wr.be[3]}}, {8{i_slot_wr.be[2]}},
-                        {8{i_slot_wr.be[1]}}, {8{i_slot_wr.be[0]}}};
+      assign wr_mask = {
+        {8{i_slot_wr.be[3]}}, {8{i_slot_wr.be[2]}}, {8{i_slot_wr.be[1]}}, {8{i_slot_wr.be[0]}}
+      };
       assign command = i_slot_wr.ctl_wr[k] && (i_slot_wr.be[0] || i_slot_wr.be[1]);
 
       // Slot Control
@@ -230,7 +231,7 @@ module csw_svc
         status_set[SS_CC]    = command;
         status_set[SS_DLLSC] = link_edge;
 
-        status_clr = '0;
+        status_clr           = '0;
         if (i_slot_wr.ctl_wr[k]) begin
           status_clr = i_slot_wr.data & wr_mask & SS_RW1C_MASK;
         end
@@ -271,7 +272,7 @@ module csw_svc
                           || (status_r[SS_DLLSC] && ctl_r[SC_DLLSC_EN]));
 
         assign o_int_pending[k] = pending;
-        assign own_int[k]       = pending && !i_int_disable[k];
+        assign own_int[k] = pending && !i_int_disable[k];
       end else begin : g_no_pending
         assign o_int_pending[k] = 1'b0;
         assign own_int[k]       = 1'b0;
@@ -323,8 +324,8 @@ module csw_svc
   end else begin : g_no_hotplug
     // Slot outputs hold the default build's reset values of Slot Control
     assign o_power_on    = '1;
-    assign o_attn_ind    = {(NUM_PORTS - 1){2'b11}};
-    assign o_power_ind   = {(NUM_PORTS - 1){2'b01}};
+    assign o_attn_ind    = {(NUM_PORTS - 1) {2'b11}};
+    assign o_power_ind   = {(NUM_PORTS - 1) {2'b01}};
     assign o_slot_ctl    = '0;
     assign o_int_pending = '0;
     assign own_int       = '0;
@@ -373,7 +374,7 @@ module csw_svc
       intx_agg = '0;
       for (int k = 1; k < NUM_PORTS; k++) begin
         for (int w = 0; w < NUM_WIRES; w++) begin
-          intx_agg[(w + k - 1) % NUM_WIRES] = intx_agg[(w + k - 1) % NUM_WIRES] || wire_in[k][w];
+          intx_agg[(w+k-1)%NUM_WIRES] = intx_agg[(w+k-1)%NUM_WIRES] || wire_in[k][w];
         end
       end
     end
@@ -458,8 +459,8 @@ module csw_svc
   // ===========================================================================
   // Message choice
   // ===========================================================================
-  assign req  = {sspl_req, pme_req, intx_req};
-  assign load = !msg_valid_r && (req != '0);
+  assign req              = {sspl_req, pme_req, intx_req};
+  assign load             = !msg_valid_r && (req != '0);
 
   // Round robin from the source after the one served last
   if (HOTPLUG_EN || INTX_EN) begin : g_round_robin
@@ -546,9 +547,9 @@ module csw_svc
   end
 
   always_comb begin
-    o_msg           = '0;
-    o_msg.req_id    = msg_req_id;
-    o_msg.routing   = MSG_RT_LOCAL;
+    o_msg         = '0;
+    o_msg.req_id  = msg_req_id;
+    o_msg.routing = MSG_RT_LOCAL;
     case (msg_kind_r)
       MK_ASSERT:   o_msg.code = MSG_ASSERT_INTA | {6'b0, msg_sel_r};
       MK_DEASSERT: o_msg.code = MSG_DEASSERT_INTA | {6'b0, msg_sel_r};
@@ -575,48 +576,61 @@ module csw_svc
   // ===========================================================================
 `ifndef SYNTHESIS
   for (genvar k = 1; k < NUM_PORTS; k++) begin : g_port_assert
-    a_dn_event_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_dn_event_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_svc_evt[k].kind inside {SVC_NONE, SVC_ASSERT, SVC_DEASSERT, SVC_PME_ACK}));
-    a_awaited_link : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      link_dn[k] |=> !awaited_r[k]);
+    a_awaited_link :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) link_dn[k] |=> !awaited_r[k]);
   end
 
-  a_up_event_kind : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_up_event_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_svc_evt[0].kind inside {SVC_NONE, SVC_TURN_OFF, SVC_SLOT_POWER}));
 
   // Valid/ready: the request holds still until it is taken
-  a_msg_stable : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_msg_valid && !i_msg_ready) |=> (o_msg_valid && $stable(o_msg)));
-  a_grant_onehot : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    load |-> $onehot(grant));
-  a_grant_requested : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (grant & ~req) == '0);
-  a_msg_kind_build : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_msg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_msg_valid && !i_msg_ready) |=> (o_msg_valid && $stable(
+      o_msg
+  )));
+  a_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> $onehot(grant));
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant & ~req) == '0);
+  a_msg_kind_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_msg_valid |-> ((msg_kind_r == MK_PME_ACK)
                   || (INTX_EN && (msg_kind_r inside {MK_ASSERT, MK_DEASSERT}))
                   || (HOTPLUG_EN && (msg_kind_r == MK_SSPL))));
-  a_pme_ack_gathered : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_pme_ack_gathered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load && grant[REQ_PME] |-> (awaited_r == '0));
 
   if (INTX_EN) begin : g_intx_assert
     // A stale request may disagree with the aggregate, never with the sent state
-    a_intx_changes_sent : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_intx_changes_sent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_msg_valid && (msg_kind_r == MK_ASSERT)) |-> !intx_sent[msg_sel_r]);
-    a_intx_deassert_sent : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    a_intx_deassert_sent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_msg_valid && (msg_kind_r == MK_DEASSERT)) |-> intx_sent[msg_sel_r]);
     for (genvar k = 1; k < NUM_PORTS; k++) begin : g_wire_assert
-      a_wires_clear_link_down : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_wires_clear_link_down :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         link_dn[k] |=> (g_intx.wire_r[k] == '0));
     end
   end
 
   if (HOTPLUG_EN) begin : g_slot_assert
     for (genvar k = 1; k < NUM_PORTS; k++) begin : g_slot_k
-      a_reserved_zero : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_reserved_zero :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (o_slot_ctl[k] & ~(SC_RW_MASK | SS_RW1C_MASK | (32'h1 << SS_MRLS) | (32'h1 << SS_PDS))) == '0);
-      a_command_completes : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_command_completes :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_slot_wr.ctl_wr[k] && (i_slot_wr.be[1:0] != 2'b00)) |=> o_slot_ctl[k][SS_CC]);
-      a_power_follows : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      a_power_follows :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_power_on[k] == !o_slot_ctl[k][SC_PCC]);
     end
   end

@@ -32,10 +32,14 @@ module csw_sync #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  a_reset_low : assert property (@(posedge i_clk)
-    !i_rst_n |=> (o_sync == '0));
-  a_two_stages : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $past(i_rst_n) |=> (o_sync == $past(i_async, 2)));
+  a_reset_low :
+  assert property (@(posedge i_clk) !i_rst_n |=> (o_sync == '0));
+  a_two_stages :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |=> (o_sync == $past(
+      i_async, 2
+  )));
 `endif
 
 endmodule
