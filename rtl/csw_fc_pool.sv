@@ -130,6 +130,7 @@ module csw_fc_pool
   assign tick = (tick_r == '1);
 
   logic [GROW_N-1:0][STEP_W-1:0] steps_r;
+  logic [GROW_N-1:0]             link_up_r;
   logic [GROW_N-1:0]             spent;
   logic [GROW_N-1:0]             expire;
   logic [GROW_N-1:0]             take_snap;
@@ -139,6 +140,17 @@ module csw_fc_pool
   logic [STEP_W-1:0]             grow_steps;
   logic [STEP_W-1:0]             steps_after;
 
+  // The judgement sees the link state one cycle late, because the raw input
+  // arrives too late for its depth. The grant itself still checks the raw
+  // state, so no step is taken in the cycle a link falls.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      link_up_r <= '0;
+    end else begin
+      link_up_r <= i_link_up;
+    end
+  end
+
   for (genvar k = 0; k < GROW_N; k++) begin : g_snap
     logic [SNAP_W-1:0] spent_past;
     logic              spent_snap;
@@ -147,7 +159,7 @@ module csw_fc_pool
     assign spent_past   = SNAP_W'(i_cr_hdr[k]) - snap_r[k];
     assign spent_snap   = live_r[k] && !spent_past[SNAP_W-1];
     assign spent_all    = !i_dirty[k] && (SNAP_W'(i_cr_hdr[k]) == SNAP_W'(i_cl_hdr[k]));
-    assign spent[k]     = i_link_up[k] && !wait_r[k] && (spent_snap || spent_all);
+    assign spent[k]     = link_up_r[k] && !wait_r[k] && (spent_snap || spent_all);
     assign expire[k]    = live_r[k] && (left_r[k] == '0) && !spent[k];
     assign take_snap[k] = !live_r[k] && !wait_r[k] && !i_grow_done[k] && i_upd_ack[k];
 
@@ -287,7 +299,7 @@ module csw_fc_pool
   end
 
   assign steps_after = steps_now + grow_steps;
-  assign grow        = judge && (grow_steps != '0);
+  assign grow        = judge && (grow_steps != '0) && ((pick & i_link_up) != '0);
 
   // ===========================================================================
   // Reclaim
