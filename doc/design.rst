@@ -1685,51 +1685,64 @@ because a flop with an enable and a multiplexer each take two or three library
 cells, and ABC adds buffers for fanout. The budget and the figures are listed
 in the following table.
 
-=============== ======= ======== =================================================
-Unit            Budget  Measured Largest parts
-=============== ======= ======== =================================================
-``csw_ingress`` 10,000  26,055   Three decoders (about 8,000), with one
-                                 window comparator set of about 420 cells per
-                                 reachable bridge, four on port 0 and five on each
-                                 pair; write-buffer lanes sized by cycle (3,328
-                                 flops); slot tables; pipeline occupancy
-``csw_store``   10,000  10,597   The read and write multiplexers of four
-                                 banks, the free-list staging, the pair picks;
-                                 618 flops
-``csw_egress``  7,500   10,872   Cell buffers (two 256-bit skid cells and the
-                                 output register on every port); request header
-                                 fields held for the flush's UR completion;
-                                 4,398 flops
-``csw_queue``   4,000   6,714    1,864 flops: whole head descriptors (900), posted
-                                 counts (550), tail cells (150), the stamp stage
-                                 and the descriptor read and write registers
-``csw_fc``      3,000   7,830    Partner limits and consumed counts, 40 bits per
-                                 class and port (section 5.3); growth judged
-                                 for eight classes at once, share and reclaim
-                                 (2,025); receive occupancy for the flush
-``csw_cfg``     5,500   4,603    Five Type 1 headers with the PM, PCI Express and
-                                 vendor-specific capabilities, one offset decode
-``csw_err``     1,500   2,303    Local writer (about 980, mostly the header
-                                 built from the chosen source), 18 sticky 16-bit
-                                 counters (about 830), flush sequencing
-``csw_rst``     \-      22       Core reset hold
-``csw_svc``     2,500   1,228    Four slot blocks with synchronizers, INTx
-                                 wires, message choice (75 in the minimum build)
-Top glue        \-      60       Broadcast and local return decode
-Total           45,000  71,987
-=============== ======= ======== =================================================
+================ ======= ====== ====== ==============================================
+Unit             Budget  Cells  Flops  Largest parts
+================ ======= ====== ====== ==============================================
+``csw_ingress``  10,000  26,050 6,961  Three decoders (about 8,000), with one
+                                       window comparator set of about 420 cells
+                                       per reachable bridge, four on port 0 and
+                                       five on each pair; cell buffers sized by
+                                       cycle (3,274 flops); slot tables; pipeline
+                                       occupancy
+``csw_store``    10,000  10,597 618    The read and write multiplexers of four
+                                       banks, the free-list staging, the pair
+                                       picks
+``csw_egress``   7,500   10,872 4,398  Two 256-bit skid cells and the output
+                                       register on every port; request header
+                                       fields held for the flush's UR completion
+``csw_queue``    4,000   6,714  1,864  Whole head descriptors (900 flops), posted
+                                       counts (550), tail cells (150), the stamp
+                                       stage and the descriptor registers
+``csw_fc``       3,000   7,830  1,300  Partner limits and consumed counts, 40 bits
+                                       per class and port (section 5.3); growth
+                                       judged for eight classes at once, share
+                                       and reclaim (about 2,000); receive
+                                       occupancy for the flush
+``csw_cfg``      5,500   4,603  1,259  Five Type 1 headers with the PM, PCI
+                                       Express and vendor-specific capabilities,
+                                       one offset decode
+``csw_err``      1,500   2,303  372    Local writer (about 980, mostly the header
+                                       built from the chosen source), 18 sticky
+                                       16-bit counters (about 830), flush
+                                       sequencing
+``csw_rst``      \-      22     5      Core reset hold
+``csw_svc``      2,500   1,227  191    Four slot blocks with synchronizers, INTx
+                                       wires, message choice (75 cells and 24
+                                       flops in the minimum build)
+Top glue         \-      60     0      Broadcast and local return decode
+Total            45,000  70,278 16,968
+================ ======= ====== ====== ==============================================
 
-The flat figure of ``make synth`` for the default build is 126,569
+The minimum build counts 68,851 cells and 16,765 flops in the same count.
+The release budget of 14,000 flops (planned as the largest lever on the flat
+count) is missed by about 3,000. The design held 18,782 flops in the same
+count before this release's changes. The read path without the store's
+return register removed about 1,670 flops in the store and the egress, and
+the other units about 150 more in all. The ingress cell buffers could not be cut (section 3.1),
+and pooling each pair's buffers and slot tables, about 1,400 flops, is the
+largest change left.
+
+The flat figure of ``make synth`` for the default build is SYN_DEF
 standard cells with 4 fakeram7_256x256 and 16 fakeram7_256x32 macros, and
-125,963 for the minimum build, whose hot-plug and INTx logic is gone after
-flattening. Both miss the target. The restructure took
-the design from 158,390 cells in the same hierarchical count. The ingress
-misses by the most. Its three decoders compare the windows of four or five
-bridges at full width in each TLP's decode, and its cell buffers hold the
-3,328 flops that the registered ready and the link rates need (section 3.1).
-Sharing one decoder per pair of downstream ports took the ingress from 29,190
-to 26,055 cells. Its flops changed little (7,003 to 6,961), because the
-decoders are mostly logic.
+SYN_MIN for the minimum build, whose hot-plug and INTx logic is gone after
+flattening. Both miss the target. The restructure took the design from
+158,390 cells in the same hierarchical count, and this release's changes
+took it from 73,629 to 70,278. The ingress misses by the most. Its three
+decoders compare the windows of four or five bridges at full width in each
+TLP's decode, and its cell buffers hold the flops that the registered ready
+and the link rates need. Sharing one decoder per pair of downstream ports
+took the ingress from 29,190 to 26,050 cells. Its flops changed little (7,003
+to 6,961), because the decoders are mostly logic.
 
 Timing is closed in the RTL at 600 MHz. Port inputs arrive with 30% of the
 period as input delay and outputs leave with 30% as output delay, so every
@@ -1740,12 +1753,9 @@ queue takes enqueues on registered state and stamps them one cycle later, and
 cell RAM and the egress: the path is the macro's clock to output (0.22 ns), a
 4:1 bank multiplexer selected by a flop, and the multiplexers in front of the
 egress output register and skid cells, whose enables come from flops and
-``i_tx_ready``. The worst setup slack at the slow corner
-after floorplan is +216 ps in the default build and +275 ps in the minimum
-build (``make synth``). Hold is not checked before the clock tree is built.
-Both slack figures and the flat cell counts above were measured with the
-store's read return register in place, and the read path without it has not
-yet been through ``make synth``.
+``i_tx_ready``. The worst setup slack at the slow corner after floorplan is
+SLACK_DEF ps in the default build and SLACK_MIN ps in the minimum build
+(``make synth``). Hold is not checked before the clock tree is built.
 
 11. Port Services
 =================
@@ -1873,21 +1883,25 @@ decision, so no new slot flops are needed.
 
 The following limitations of the design as built are known.
 
-* Growth is judged against a fixed period of 288 cycles. A link whose credit
-  loop is longer than about 270 cycles looks unstalled and does not grow.
-* Growth compares against the limit acknowledged in the last UpdateFC, so a
-  spent window whose limit has not changed since then waits for the periodic
-  UpdateFC, up to 18,000 cycles, before it grows.
+* A class's growth deadline covers link loops of up to about 280 cycles. A
+  class whose loop is longer grows only when its whole window is spent
+  (section 5).
+* A class above its share gives steps back only through returns of exactly
+  32 data credits, and credits that a partner never spends again, such as the
+  completion steps grown by reads that have ended, are never taken back
+  (section 5).
 * One list launches at most every fourth cycle through the descriptor RAM
   (every fifth for non-posted and completion lists), so a stream of one-beat
   TLPs of one class to one port runs at a quarter of the beat rate (section
   4).
-* Growth doubles the window of whichever class stalls first, so endpoints
-  writing upstream together do not share the pool evenly, and together they
-  fill about 88% of the upstream link (section 5).
-* Two ports of one pair, both at their full link rate, share one read slot
-  that cannot serve both, so port 0 stalls for posted credits in that pattern.
-  At 95% of each link a pair keeps up (section 2.2).
+* The credit windows of ports 1 to 4 (at most 9 posted headers and 4
+  non-posted headers) let a pair take only about 0.06 one-dword write or
+  0.03 one-beat read per cycle over a long run, although the shared decoder
+  takes one TLP per cycle within the windows.
+* Port 0 writing at 126 Gb/s to the two ports of one pair, which is both
+  links' full rate, keeps its posted credits with 0 stall cycles at the test
+  seed, but gaps inside TLPs on the pair build a backlog at other seeds, and
+  port 0 then stalls a few dozen cycles in 30,000 (section 5).
 * A broadcast waiting for the replication reserve holds port 0, and holds
   back the flush of a port that falls meanwhile, for as long as a port holding
   an earlier copy withholds posted credits (section 11.5).

@@ -94,7 +94,15 @@ Every simulation has a cycle watchdog, so a hang fails by cycle count. Seeds
 are fixed (``SEED``, default 1).
 
 The three hardest units have their own testbenches with their own reference
-models: ``csw_store``, ``csw_queue`` and ``csw_egress``. ``csw_ingress``,
+models: ``csw_store``, ``csw_queue`` and ``csw_egress``. The egress
+testbench drops transmit ready for 1 to 3 cycles at every offset of a refill
+on both widths (``test_ready_drop_refill``), and the store testbench checks
+that egress 0 goes ahead of the pair writers on a bank that owes nothing
+(``test_egress0_ahead_of_pairs``). The ingress testbench drives both ports
+of a pair through one shared decoder, alone and back to back, with a link
+falling 0 to 3 cycles after a header lost the decoder. The flow control unit
+tests check the spent-window bound on all eight growable classes, even
+sharing, reclaim, a 340-cycle loop and port 0's posted UpdateFC spacing. ``csw_ingress``,
 ``csw_fc``, ``csw_cfg`` and ``csw_err`` have smaller unit tests. ``csw_svc``
 has a unit testbench with a cycle model of its own, run on all four
 combinations of ``HOTPLUG_EN`` and ``INTX_EN``: every slot event with every
@@ -555,7 +563,7 @@ credit window whole.
 6. Mutants
 ==========
 
-``mutants/mutants.tsv`` holds 30 deliberate test bugs, one line each, drawn
+``mutants/mutants.tsv`` holds 27 deliberate test bugs, one line each, drawn
 with ``shuf`` across the units by ``mutants/draw.py`` and committed before any
 run. ``make mutants`` applies each to its own copy of ``rtl/`` and runs the
 test named in its row. A build error or a wall-clock time-out is not a kill.
@@ -583,6 +591,12 @@ read pending in the first cycle after reset. It is waived with that reason in
 ``mutants/waived.tsv`` and is not proved equivalent. ``make mutants`` passes
 when every other row is killed and at most two rows are waived or proved
 equivalent.
+
+The rewritten growth logic of flow control took the lines of M29 and M41, and
+the head free that left the egress read port took the line of M39, so those
+rows left the table. No draw has replaced them yet. The rows whose lines
+moved into the new submodules of the ingress, egress and queue, or were
+reformatted by Verible, follow their lines there with the same fault.
 
 7. Planned Tests
 ================

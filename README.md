@@ -37,11 +37,14 @@ The following is built and tested.
 - Store-and-forward through a shared store of 1024 cells of 32 bytes in four
   banks, with a two-ahead link RAM so a chain is read at one cell per cycle.
   Ports 1 and 2 share one bank write slot and one read slot, and so do ports
-  3 and 4. Free cells are kept on a free list per bank in a RAM macro, handed
+  3 and 4. A bank's macro output goes through the bank-to-slot multiplexer
+  straight into the reader's own storage, so the store holds no read data,
+  and the egress head frees share the discard engine's reader slot. Free cells are kept on a free list per bank in a RAM macro, handed
   out from a counter after reset, so the store needs no initialization.
   Cells are reserved for each class's whole credit window, so a TLP received
   within credits always finds its cells.
-- Pipelined ingress decode with one TLP per stage: malformed checks, receiver
+- Pipelined ingress decode with one TLP per stage, one decoder for port 0 and
+  one shared by each pair of downstream ports: malformed checks, receiver
   overflow, address routing with a per-TLP configuration snapshot and a
   two-stage 64-bit window compare, inverse decode, peer to peer, ID routing of
   completions, Type 1 to Type 0 conversion, UR completions for unsupported
@@ -50,11 +53,14 @@ The following is built and tested.
   Ordering for completions and posted bypass, with one arbitrated enqueue per
   cycle and whole head descriptors in flops, model-checked (`make model`).
 - Flow control with serialized credit returns (each returner holds its
-  return until it is taken, so none is lost) and credit growth judged from
-  the limit the partner has heard of, so one endpoint writing upstream
-  reaches its link rate.
+  return until it is taken, so none is lost), windows reserved at
+  min(R(H, D), 17H) cells, and credit growth judged from the limit the
+  partner has heard of, shared evenly among the stalled classes, taken back
+  from a class above its share, and given at once to a class that has spent
+  its window, so one endpoint or four writing upstream reach the link rate.
 - Egress with weighted round robin over the classes, a credit check before
-  launch, 256-to-128 conversion and no gap between TLPs.
+  launch, two skid cells paced from the cycle after each read grant,
+  256-to-128 conversion and no gap between TLPs.
 - The configuration space of the five virtual bridges: Type 1 headers with
   bus number capture, windows, Command and Bridge Control, the PCI Power
   Management capability (D0 and D3hot, with a bridge in D3hot refusing to
@@ -93,7 +99,7 @@ The following is built and tested.
   ordered as posted TLPs of port 0, PME_TO_Ack gathered into one, PM_PME
   forwarded, and Set_Slot_Power_Limit captured by the upstream bridge. The
   minimum build (`HOTPLUG_EN=0 INTX_EN=0`) keeps only the power management
-  part of `csw_svc` (83 cells).
+  part of `csw_svc` (75 cells).
 
 The interface specification (`doc/interface.rst`) gives every port, the
 stream and flow-control contracts, reset and link-down behaviour, routing and
@@ -120,8 +126,10 @@ make synth
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on the default build and on
-the minimum build (`HOTPLUG_EN=0`, `INTX_EN=0`), and compiles the register
-header with gcc. Every waiver is in
+the minimum build (`HOTPLUG_EN=0`, `INTX_EN=0`), compiles the register
+header with gcc, and checks every RTL file with `verible-verilog-format
+--verify` and the flags of `syn/verible.flags`, failing on any file that
+differs or does not parse. Every waiver is in
 `syn/lint_waivers.vlt` or beside its line, with its reason. `make test` runs
 every unit and top-level test and the reference model's self-checks through
 pytest. `BUILD` passes parameters to the Verilator build, `TESTS` selects
@@ -138,8 +146,8 @@ still runs, and its failure is reported as an expected failure (pytest's
 xfailed) with its reason; each is a known issue below. `make model` runs the
 ordering models under `model/`, needs Debian's `rumur` package
 (`apt-get install rumur`), and is not part of CI. `make size` prints the
-hierarchical cell count of every unit for both builds (Yosys generic cells,
-macros as black boxes). `make synth` runs OpenROAD-flow-scripts on ASAP7 at
+hierarchical cell and flop count of every unit for both builds (Yosys generic
+cells, macros as black boxes). `make synth` runs OpenROAD-flow-scripts on ASAP7 at
 600 MHz (`syn/config.mk`, `syn/constraints.sdc`) through the floorplan stage
 for both builds, with all payload in fakeram7 macros, and prints the standard
 cell count, the macro list and the worst setup slack at the slow corner,
@@ -164,52 +172,60 @@ The tools used are listed in the following table.
 | cocotbext-pcie      | 0.2.16   | test, mutants           |
 | pytest              | 9        | test, mutants           |
 | gcc                 | 12       | lint (register header)  |
+| Verible             | head, built 2026-06 | lint (format) |
 | rumur               | packaged | model                   |
 
 ## 4. Measured Results
 
-The figures below are printed by the make target named beside them.
+The figures below are printed by the make target named beside them. The
+test figures are from seed 1.
 
 | Figure                                                   | Target        | Measured                 | Make target   |
 |----------------------------------------------------------|---------------|--------------------------|---------------|
 | 256-byte writes at 126 Gb/s over four ports, credit stalls of port 0 in 50,000 cycles | 0 | 0 | `make test` |
 | Same run, rate accepted by port 0                        | 124.7 Gb/s    | 126.0 Gb/s               | `make test`   |
 | Same after 29 one-dword writes filled the posted window   | 0 stalls      | 0 stalls, 126.0 Gb/s     | `make test`   |
-| Idle latency, last ingress beat to first egress beat     | 10 cycles     | 9 cycles (posted and peer paths, both directions, one and many beats), 10 cycles (read and completion paths) | `make test` |
-| Completions of 512-byte reads from four endpoints, share of the upstream receive rate | 95% | 99.9% | `make test` |
+| Idle latency, last ingress beat to first egress beat     | 10 cycles     | 8 cycles (posted and peer paths, both directions, one and many beats, pairs included), 9 cycles (read and completion paths) | `make test` |
+| Completions of 512-byte reads from four endpoints, share of the upstream receive rate | 95% | 99.8% | `make test` |
 | Same after 10,000 cycles of writes from ports 1 to 3     | 95%           | 99.9%                    | `make test`   |
 | One class of one port starved for 20,000 cycles, other classes keep moving | every case | all four cases | `make test` |
 | One endpoint writing 512-byte posted writes upstream, share of its link | 95% | 100% (62.1 Gb/s) | `make test` |
-| Four endpoints writing upstream together, share of the upstream link | 95% | 88% (109.2 Gb/s), listed known failure | `make test` |
+| Four endpoints writing upstream together, share of the upstream link | 95% | 99.5% (123.5 Gb/s) | `make test` |
+| Same run, each port's share of an equal split            | 80%           | 99.8% to 100.2%          | `make test`   |
 | Two ports of one pair each offered 95% of its link, share delivered | 95% | 100% (both pairs), 0 stalls of port 0 | `make test` |
-| Mutants killed                                            | 30, at most 2 waived | 28 killed, 1 proved equivalent (M06), 1 waived (M52) | `make mutants` |
-| Ordering message model                                    | pass          | pass, 2,800,318 states   | `make model`  |
-| Ordering pipeline model                                   | pass          | pass, 1,455,186 states   | `make model`  |
-| Cells per unit, hierarchical count, default build         | under 45,000 in all | 73,629 (table below) | `make size` |
-| Same, minimum build                                       | 15% below default | 72,224 (1.9% smaller) | `make size` |
-| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 126,569 | `make synth` |
-| Standard cells, minimum build                             | 15% below default | 125,963 (0.5% smaller) | `make synth` |
-| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +216 ps | `make synth` |
-| Same, minimum build                                       | 0 ps or more  | +275 ps                  | `make synth`  |
+| Port 0 writing 126 Gb/s to both ports of one pair, posted credit stalls of port 0 in 30,000 cycles | 0 | 0 (also with unroutable writes mixed in) | `make test` |
+| Spent downstream window, cycles to an UpdateFC with a grown limit | 1,500 | 8 (posted), 9 (completion), 10 (after a 5,000-cycle hold) | `make test` |
+| Both ports of a pair offering their whole windows at once, TLPs taken per cycle | 0.9 | 1.05 | `make test` |
+| Both ports of a pair offering one-beat TLPs for 5,000 cycles, TLPs taken per cycle | 0.9 | 0.056 (writes), 0.032 (reads), listed known failures | `make test` |
+| Mutants killed                                            | 30, at most 2 waived | 25 of 27 killed, 1 proved equivalent (M06), 1 waived (M52); 27 rows (see known issues) | `make mutants` |
+| Ordering message model                                    | pass          | pass, 2,800,318 states (not rerun after this release's changes) | `make model` |
+| Ordering pipeline model                                   | pass          | pass, 1,455,186 states (not rerun after this release's changes) | `make model` |
+| Cells per unit, hierarchical count, default build         | under 45,000 in all | 70,278 (table below) | `make size` |
+| Same, minimum build                                       | 15% below default | 68,851 (2.0% smaller), 16,765 flops | `make size` |
+| Flops, default build                                      | 14,000        | 16,968                   | `make size`   |
+| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | SYN_DEF | `make synth` |
+| Standard cells, minimum build                             | 15% below default | SYN_MIN | `make synth` |
+| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | SLACK_DEF | `make synth` |
+| Same, minimum build                                       | 0 ps or more  | SLACK_MIN                | `make synth`  |
 
 The hierarchical count of `make size` per unit is listed in the following
 table against the unit's share of the area target (design specification,
-section 10). The minimum build differs in `csw_svc` (83 cells) and
-`csw_cfg` (4,336 cells).
+section 10). The minimum build differs in `csw_svc` (75 cells, 24 flops) and
+`csw_cfg` (4,328 cells, 1,223 flops).
 
-| Unit          | Share   | Cells  |
-|---------------|---------|--------|
-| `csw_ingress` | 10,000  | 29,190 |
-| `csw_store`   | 10,000  | 11,217 |
-| `csw_egress`  | 7,500   | 11,810 |
-| `csw_queue`   | 4,000   | 6,783  |
-| `csw_fc`      | 3,000   | 6,330  |
-| `csw_cfg`     | 5,500   | 4,611  |
-| `csw_err`     | 1,500   | 2,376  |
-| `csw_rst`     | -       | 39     |
-| `csw_svc`     | 2,500   | 1,213  |
-| Top glue      | -       | 60     |
-| Total         | 45,000  | 73,629 |
+| Unit          | Share   | Cells  | Flops  |
+|---------------|---------|--------|--------|
+| `csw_ingress` | 10,000  | 26,050 | 6,961  |
+| `csw_store`   | 10,000  | 10,597 | 618    |
+| `csw_egress`  | 7,500   | 10,872 | 4,398  |
+| `csw_queue`   | 4,000   | 6,714  | 1,864  |
+| `csw_fc`      | 3,000   | 7,830  | 1,300  |
+| `csw_cfg`     | 5,500   | 4,603  | 1,259  |
+| `csw_err`     | 1,500   | 2,303  | 372    |
+| `csw_rst`     | -       | 22     | 5      |
+| `csw_svc`     | 2,500   | 1,227  | 191    |
+| Top glue      | -       | 60     | 0      |
+| Total         | 45,000  | 70,278 | 16,968 |
 
 ## 5. Known Issues
 
@@ -220,75 +236,72 @@ no known data corruption or hang.
   240-cycle credit loop and the base specification's minimum advertisement on
   every port, the two throughput targets need about 760 cells of 32 bytes from
   link-up, and 16 KiB is 512 cells (design review record, DR-12).
-- The minimum build is only about 2% smaller than the default build, against
+- The default build is 70,278 cells in the hierarchical count of `make size`
+  and SYN_DEF standard cells in `make synth`, against the 45,000-cell target,
+  and it keeps 16,968 flops against the release budget of 14,000. The misses
+  by unit are the ingress (26,050 against 10,000: three decoders of about
+  2,400 to 2,800 cells that compare the windows of four or five bridges at
+  full width, and cell buffers of 3,274 flops that the registered ready and
+  the link rates need), the egress (10,872 against 7,500: two 256-bit skid
+  cells and the output register per port), flow control (7,830 against
+  3,000: partner counters of 40 bits per class, and growth judged for eight
+  classes at once with share and reclaim, about 2,000), the queue (6,714
+  against 4,000: whole head descriptors and posted counts), the error unit
+  (2,303 against 1,500: the 18 sticky 16-bit counters fixed by the register
+  map and the local writer) and the store (10,597 against 10,000). The flow's
+  count is higher than the hierarchical one because flops with enables and
+  multiplexers take two or three ASAP7 cells and ABC adds fanout buffers.
+  Pooling the cell buffers and slot tables of each pair (about 1,400 flops)
+  is the largest lever left.
+- The minimum build is only about 1% smaller than the default build, against
   the 15% target, in both counts (table above). The hot-plug and INTx logic
-  that it removes is about 1,400 cells of a 73,600-cell design (design review
-  record, DR-13). Nothing was padded to reach the figure.
+  that it removes is about 1,300 cells (design review record, DR-13).
+  Nothing was padded to reach the figure.
+- Both ports of a pair offering one-beat TLPs back to back over 5,000 cycles
+  are taken at 0.056 writes or 0.032 reads per cycle against 0.9
+  (`test_pair_rate_writes_ports12`, `_ports34`, `test_pair_rate_reads_ports12`,
+  `_ports34`, listed known failures). The credit windows of ports 1 to 4 (at
+  most 9 posted and 4 non-posted headers over a loop of about 250 to 280
+  cycles) set this rate, not the shared decoder, which takes both windows
+  offered at once at 1.05 TLPs per cycle.
+- Port 0 writing at 126 Gb/s to both ports of one pair, which is both links'
+  full rate, has 0 posted credit stalls at seed 1, but 32 stall cycles in
+  30,000 at seed 3, where gaps inside TLPs on the pair build a backlog that
+  lengthens the credit loop. No credit return is lost.
 - A broadcast waiting for the replication reserve holds port 0, and holds
   back the flush of a port whose link falls meanwhile, for as long as a port
   holding an earlier copy withholds posted credits (interface specification,
   section 11.6).
-- `csw_svc` has no row in the mutant table. The 30 rows were drawn before the
-  unit existed, and later draws only replace rows whose line is gone. Its unit
-  testbench was checked against four hand-planted faults, which is not a
-  mutant run.
-- The default build is 73,629 cells in the hierarchical count of `make size`
-  and 126,569 standard cells in `make synth`, against the 45,000-cell
-  target. The misses by unit are the ingress (29,190 against
-  10,000: the window comparator sets of four bridges per port, about 8,600,
-  write-buffer lanes sized for one-beat TLPs in every cycle, and about 1,400
-  cells of broadcast copy logic in port 0), the egress
-  (11,810 against 7,500: cell buffers of about 7,400 that cover the read
-  latency at the link rates), the queue (6,783 against 4,000), flow control
-  (6,330 against 3,000: partner counters of 40 bits per class), the error
-  unit (2,376 against 1,500: the 18 sticky 16-bit counters fixed by the
-  register map, about 830, and the local writer, about 1,000) and the store
-  (11,217 against 10,000). The flow's count is higher than the hierarchical
-  one because flops with enables and multiplexers take two or three ASAP7
-  cells and ABC adds fanout buffers.
-- Four endpoints writing 512-byte posted writes upstream together fill about
-  88% of the upstream link, and port 4 gets about half of an equal share
-  (`test_dma_write_four_ports`, a listed known failure). The shared pool
-  backs about 15 posted headers across ports 1 to 4, and growth doubles the
-  window of whichever class stalls first.
-- Port 0 writing at 126 Gb/s to the two ports of one pair, which is both
-  links' full rate, stalls for posted credits about 730 cycles in 30,000,
-  because one paired read slot does not sustain both links at their full rate
-  (`test_ar03_paired_returns` and `test_ar03_paired_returns_with_drops`,
-  listed known failures). No credit return is lost. At 95% of each link the
-  pair keeps up.
+- Credit growth covers link loops of up to about 280 cycles with its deadline,
+  and a longer loop grows only when the whole window is spent. A class above
+  its share gives steps back only through returns of 32 data credits, so
+  completion steps grown by reads that have ended are never taken back
+  (design specification, section 12).
 - Port k does not compare its own bridge's windows. A request to a window
   that software has placed outside the upstream bridge's windows leaves
   upstream instead of being unsupported (interface specification, section
   6.1).
-- The ordering pipeline model follows the queue before its stamp stage: it
+- The mutant table holds 27 rows: three rows left it because their lines are
+  gone (M29 and M41 in the rewritten growth logic, M39 in the head free that
+  left the egress read port), and no new draw has been made. `csw_svc` has no
+  row, because the rows were drawn before the unit existed.
+- Mutant M52, the reset value of the queue's read starvation flag, survives
+  and is waived with its reason in `mutants/waived.tsv`. No list has a read
+  pending in the first cycle after reset, so no test can observe it, but the
+  equivalence is not proved.
+- The ordering models were not rerun after this release's changes. The
+  ordering pipeline model follows the queue before its stamp stage: it
   applies an accepted enqueue's stamp, RAM write and eligibility in the
   accept cycle, and it leaves out partner credits to stay under five minutes.
   The stamp stage rests on the queue's assertions and unit tests.
 - The cell conservation assertion of the store is written to be checkable at
   two ports and four cells, but no SymbiYosys proof runs yet.
 - `make pnr`, `make coverage` and `make formal` do not exist yet.
-- Mutant M52, the reset value of the queue's read starvation flag, survives
-  and is waived with its reason in `mutants/waived.tsv`. No list has a read
-  pending in the first cycle after reset, so no test can observe it, but the
-  equivalence is not proved.
-- Credit growth is judged every 288 cycles, so a class whose credit loop is
-  longer than about 270 cycles does not grow (design specification,
-  section 12).
-- Credit growth compares against the limit acknowledged in the last
-  UpdateFC. A downstream class whose window is spent and whose limit has not
-  changed since the last acknowledged UpdateFC is not grown until the
-  periodic UpdateFC, up to 18,000 cycles later (seen in
-  `test_dr08_odd_credits_store_nearly_full` under a long hold).
+- The constrained-random test (`test_random`) runs seed 1 in CI. Seeds 1, 2
+  and 4 pass on the design as built; no other seeds were run on it.
 - The flush drains about one TLP every two to three cycles, and a request's
   UR completion is written by the one local writer, at least three cycles
   each. No rate is specified for the flush.
-- The sources are hand-aligned and have not been run through Verible, because
-  its formatting removes the column alignment of parameters. A flag set that
-  keeps both is open.
-- `.ci/run` took 44 minutes on a clean clone on 8 cores (lint 19 s, test
-  1,046 s, test-minimum 720 s, elab 15 s, mutants 824 s), well above the
-  ten-minute aim. The top-level modules for the DMA write rates, the paired
-  ports, the ordering cases, the configuration space, error reporting and
-  link-down take most of the test time, and the store and queue unit tests
-  each take about three minutes per mutant. A machine with 2 cores takes several times as long.
+- Verible wraps many assertions at the brackets of `$past` and `$stable`,
+  which reads worse than the hand layout it replaced. Its output stands.
+- CI_TIME
