@@ -1050,8 +1050,11 @@ Stalled classes are judged one at a time in round robin order, and a new
 judgement waits until the growth request before it has been taken. A step is
 taken from the pool when it is decided and reaches the limit through the
 return adder within a few cycles. A step decided before a link-down still
-reaches the limit, and no step is decided while the link is down. A
-withheld return still counts as returned for the receive idle counter
+reaches the limit, and no step is decided while the link is down. The
+judgement sees each class's link state registered one cycle earlier, because
+the ``link_up`` input arrives too late for its depth, and the grant checks the
+input itself, so a class whose link falls in the cycle it is picked takes no
+step and the next judgement picks again. A withheld return still counts as returned for the receive idle counter
 (section 5.1), and the return assertion counts it as taken. Reclaim needs the
 class's partner to keep spending, because advertised credits are never taken
 back, so a class whose credits lie unspent (for example completion credits
@@ -1732,9 +1735,9 @@ the other units about 150 more in all. The ingress cell buffers could not be cut
 and pooling each pair's buffers and slot tables, about 1,400 flops, is the
 largest change left.
 
-The flat figure of ``make synth`` for the default build is SYN_DEF
+The flat figure of ``make synth`` for the default build is 116,364
 standard cells with 4 fakeram7_256x256 and 16 fakeram7_256x32 macros, and
-SYN_MIN for the minimum build, whose hot-plug and INTx logic is gone after
+116,074 for the minimum build, whose hot-plug and INTx logic is gone after
 flattening. Both miss the target. The restructure took the design from
 158,390 cells in the same hierarchical count, and this release's changes
 took it from 73,629 to 70,278. The ingress misses by the most. Its three
@@ -1754,8 +1757,13 @@ cell RAM and the egress: the path is the macro's clock to output (0.22 ns), a
 4:1 bank multiplexer selected by a flop, and the multiplexers in front of the
 egress output register and skid cells, whose enables come from flops and
 ``i_tx_ready``. The worst setup slack at the slow corner after floorplan is
-SLACK_DEF ps in the default build and SLACK_MIN ps in the minimum build
-(``make synth``). Hold is not checked before the clock tree is built.
++179 ps in the default build and +193 ps in the minimum build
+(``make synth``). Hold is not checked before the clock tree is built. The
+first synthesis of this release missed by 4.5 ps on a path from the
+``link_up`` input through the growth judgement of flow control to its step
+registers, and the judgement now uses the link state registered one cycle
+earlier (section 5). The flow keeps 16,847 flops in the default build and
+16,640 in the minimum build.
 
 11. Port Services
 =================

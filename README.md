@@ -203,10 +203,10 @@ test figures are from seed 1.
 | Cells per unit, hierarchical count, default build         | under 45,000 in all | 70,278 (table below) | `make size` |
 | Same, minimum build                                       | 15% below default | 68,851 (2.0% smaller), 16,765 flops | `make size` |
 | Flops, default build                                      | 14,000        | 16,968                   | `make size`   |
-| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | SYN_DEF | `make synth` |
-| Standard cells, minimum build                             | 15% below default | SYN_MIN | `make synth` |
-| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | SLACK_DEF | `make synth` |
-| Same, minimum build                                       | 0 ps or more  | SLACK_MIN                | `make synth`  |
+| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 116,364 | `make synth` |
+| Standard cells, minimum build                             | 15% below default | 116,074 (0.2% smaller) | `make synth` |
+| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +179 ps | `make synth` |
+| Same, minimum build                                       | 0 ps or more  | +193 ps                  | `make synth`  |
 
 The hierarchical count of `make size` per unit is listed in the following
 table against the unit's share of the area target (design specification,
@@ -237,7 +237,7 @@ no known data corruption or hang.
   every port, the two throughput targets need about 760 cells of 32 bytes from
   link-up, and 16 KiB is 512 cells (design review record, DR-12).
 - The default build is 70,278 cells in the hierarchical count of `make size`
-  and SYN_DEF standard cells in `make synth`, against the 45,000-cell target,
+  and 116,364 standard cells in `make synth`, against the 45,000-cell target,
   and it keeps 16,968 flops against the release budget of 14,000. The misses
   by unit are the ingress (26,050 against 10,000: three decoders of about
   2,400 to 2,800 cells that compare the windows of four or five bridges at
@@ -302,6 +302,10 @@ no known data corruption or hang.
 - The flush drains about one TLP every two to three cycles, and a request's
   UR completion is written by the one local writer, at least three cycles
   each. No rate is specified for the flush.
+- `rtl/csw_ingress_port.sv` holds about 700 lines of logic with its port
+  list, above the split at about 600 lines that the house style sets. The
+  intake, credits, TLP tracking and slot table of one port share its
+  registers closely, and it was not split further.
 - Verible wraps many assertions at the brackets of `$past` and `$stable`,
   which reads worse than the hand layout it replaced. Its output stands.
 - CI_TIME
