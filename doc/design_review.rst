@@ -502,7 +502,9 @@ The findings are listed in the following table.
      - Head frees are served on the store's last reader slot beside the
        discard engine.
      - ``test_ar03_paired_returns`` and ``test_ar03_paired_returns_with_drops``
-       (RESULT_AR03).
+       (0 stall cycles at seed 1; port 0's posted UpdateFC spacing is 4
+       cycles, which took the longest loop from 313 to 299 cycles). At seed 3
+       the plain case stalls 32 cycles, a listed known issue.
    * - RV-04
      - Four ports need about 17 posted headers together, 229 cells above
        their floors, and the pool held 203.
@@ -566,8 +568,11 @@ The findings are listed in the following table.
        of ports 1 to 4 when four endpoints wrote upstream, which held the
        upstream link near 88% whatever the credits.
      - major
-     - RESULT_RV11_FIX
-     - ``test_dma_write_four_ports`` (RESULT_RV11).
+     - Egress 0 goes ahead of the pair writer slots on a bank that owes
+       neither group, so the two groups still alternate and no wait bound
+       grows (design specification, section 2.2).
+     - ``test_dma_write_four_ports`` (99.5% of the upstream link);
+       store unit case ``test_egress0_ahead_of_pairs``.
    * - IR-8
      - A UR head rewrite waiting for its bank grant wrote buffer data that
        changed while the request was held, because the cell RAM has no write
