@@ -308,10 +308,10 @@ no known data corruption or hang.
   registers closely, and it was not split further.
 - Verible wraps many assertions at the brackets of `$past` and `$stable`,
   which reads worse than the hand layout it replaced. Its output stands.
-- `.ci/run` took 44 minutes on a clean clone on 8 cores before this release's
-  changes, above the ten-minute aim, and it has not been cut since. The
-  top-level modules for the DMA write rates, the paired ports, the ordering
-  cases, the configuration space, error reporting and link-down take most of
-  the test time, `make test-minimum` runs the whole suite again, and the store
-  and queue unit tests each take about three minutes per mutant. A machine
-  with 2 cores takes several times as long.
+- `.ci/run` took 23 minutes on a clean clone on 8 cores with an empty HOME
+  (lint 12 s, test 536 s, test-minimum 363 s, elab 9 s, mutants 436 s),
+  above the ten-minute aim. `make test-minimum` runs the whole suite again,
+  and the top-level modules for the DMA write rates, the paired ports, the
+  ordering cases, the configuration space, error reporting and link-down
+  take most of the test time. A machine with 2 cores takes several times as
+  long.
