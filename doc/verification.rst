@@ -350,6 +350,10 @@ Module                   Contents
                          every credit window checked
 ======================== ===============================================================
 
+CI runs ``test_random`` on seed 1 in both builds. Outside CI, seeds 1 to 10
+of the default build were run on the design as built, five cases each and
+about 120,000 cycles per seed, and all passed.
+
 4. Targets
 ==========
 

@@ -297,8 +297,9 @@ no known data corruption or hang.
 - The cell conservation assertion of the store is written to be checkable at
   two ports and four cells, but no SymbiYosys proof runs yet.
 - `make pnr`, `make coverage` and `make formal` do not exist yet.
-- The constrained-random test (`test_random`) runs seed 1 in CI. Seeds 1, 2
-  and 4 pass on the design as built; no other seeds were run on it.
+- The constrained-random test (`test_random`) runs seed 1 in CI, and seeds
+  1 to 10 passed outside CI. It has no messages, resets, upstream link-down,
+  AtomicOps or digests yet.
 - The flush drains about one TLP every two to three cycles, and a request's
   UR completion is written by the one local writer, at least three cycles
   each. No rate is specified for the flush.
