@@ -253,8 +253,9 @@ no known data corruption or hang.
   multiplexers take two or three ASAP7 cells and ABC adds fanout buffers.
   Pooling the cell buffers and slot tables of each pair (about 1,400 flops)
   is the largest lever left.
-- The minimum build is only about 1% smaller than the default build, against
-  the 15% target, in both counts (table above). The hot-plug and INTx logic
+- The minimum build is 2.0% smaller than the default build in the
+  hierarchical count and 0.2% smaller in the flow's, against the 15% target
+  (table above). The hot-plug and INTx logic
   that it removes is about 1,300 cells (design review record, DR-13).
   Nothing was padded to reach the figure.
 - Both ports of a pair offering one-beat TLPs back to back over 5,000 cycles
