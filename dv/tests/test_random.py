@@ -14,7 +14,6 @@ from model import tlp_build as build
 from model.harness import check_credits, write_register
 from model.tlp_fields import CLS_CPL, CLS_NAMES, CLS_NP, CLS_P, decode, summary
 from tb.env import Env
-from tb.link import FC_PERIOD
 from tb.pcie import RawConfig
 from tb.starve import Completer, CreditHold, Pump, TrafficCount, tap_tx
 from tb.stream import tlp_class
@@ -112,50 +111,6 @@ class Sender:
 
 
 # -----------------------------------------------------------------------------
-# Periodic UpdateFC of the partners
-# -----------------------------------------------------------------------------
-class PartnerTimer:
-    """Periodic UpdateFC of every partner, carrying the limit it last sent.
-
-    The link model's own timer sends the credits received so far, including
-    those of TLPs still in the partner's buffer, so the updates already queued
-    for them arrive later with smaller limits. Its timer is parked here and
-    this one repeats the last value instead.
-    """
-
-    def __init__(self, env):
-        self.env = env
-        self.last = [dict(agent.link.partner_init) for agent in env.ports]
-        self.due = [None] * 5
-        for agent in env.ports:
-            link = agent.link
-            original = link._pulse
-
-            def pulse(cls, hdr, data, init, port=agent.port, original=original):
-                self.last[port][cls] = (hdr, data)
-                original(cls, hdr, data, init)
-            link._pulse = pulse
-
-    def tick(self, cycle: int):
-        for agent in self.env.ports:
-            port = agent.port
-            link = agent.link
-            if not link.up:
-                self.due[port] = None
-                continue
-            link.next_periodic = float("inf")
-            if self.due[port] is None:
-                self.due[port] = link.up_cycle + FC_PERIOD
-            if cycle < self.due[port]:
-                continue
-            self.due[port] = cycle + FC_PERIOD
-            for cls, (hdr, data) in self.last[port].items():
-                hdr_init, data_init = link.partner_init[cls]
-                if hdr_init or data_init:
-                    link.schedule_pfc(cycle, cls, hdr if hdr_init else 0, data if data_init else 0)
-
-
-# -----------------------------------------------------------------------------
 # Read tags and split completions
 # -----------------------------------------------------------------------------
 class Tags:
@@ -236,7 +191,6 @@ class Traffic:
         self.env = env
         self.rng = rng
         self.pump = Pump(env)
-        self.timer = self.pump.add(PartnerTimer(env))
         self.senders = [self.pump.add(Sender(env, port, self.quiet)) for port in range(5)]
         self.tags = Tags(env)
         self.count = TrafficCount(env)
