@@ -171,3 +171,30 @@ mutants:
 
 clean:
 	rm -rf build
+
+# =============================================================================
+# Gate-level checks, outside CI
+# =============================================================================
+
+GATE_DIR       := build/gate
+GATE_FLOW      := $(GATE_DIR)/flow
+GATE_NETLIST   := $(CURDIR)/$(GATE_FLOW)/results/asap7/$(TOP)/base/1_2_yosys.v
+
+.PHONY: gate-netlist gate-reset gate-test
+
+# Only the Yosys step of the flow runs, on the default build
+gate-netlist: $(GATE_NETLIST)
+
+$(GATE_NETLIST): $(FILE_LIST) $(shell sed 's://.*::' $(FILE_LIST) | awk 'NF { print "rtl/" $$1 }') $(SYNTH_CONFIG)
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(GATE_FLOW)
+	cd $(GATE_FLOW) && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/$(SYNTH_CONFIG) WORK_HOME=$(CURDIR)/$(GATE_FLOW) \
+	  NUM_CORES=2 $@ 2>&1 | tee $(CURDIR)/$(GATE_FLOW)/flow.log
+
+# The netlist starts from X: no flop or macro word is initialized
+gate-reset: $(GATE_NETLIST)
+	python3 dv/gate/run.py test_gate_reset --netlist $(GATE_NETLIST) --build $(GATE_DIR)/sim
+
+gate-test: $(GATE_NETLIST)
+	python3 dv/gate/run.py test_gate_posted --netlist $(GATE_NETLIST) --build $(GATE_DIR)/sim --seed $(or $(SEED),1)
