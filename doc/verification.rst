@@ -602,7 +602,104 @@ rows left the table. No draw has replaced them yet. The rows whose lines
 moved into the new submodules of the ingress, egress and queue, or were
 reformatted by Verible, follow their lines there with the same fault.
 
-7. Planned Tests
+7. Gate-Level Checks
+====================
+
+The synthesized netlist of the default build is simulated in Icarus Verilog
+13 by two targets that run outside CI. ``make gate-netlist`` runs only the
+Yosys step of the OpenROAD flow with ``syn/config.mk`` and writes the netlist
+to ``build/gate/flow``, and ``make gate-reset`` and ``make gate-test`` rebuild
+it when a source is newer. The standard cells are the platform's own Verilog
+models (the RVT files of its ``verilog/stdcell`` folder, with ``empty.v`` for
+tap and filler cells), used where the platform installs them. The flop
+models of ``dff.v`` are not used, because they repeat those of the SEQ file
+without their handling of unknown values. Nothing is initialized, so every
+flop and every macro word starts as X.
+
+7.1 Macro models
+----------------
+
+The netlist instantiates the fakeram macros ``fakeram7_256x256`` and
+``fakeram7_256x32``, which are simulated by the models of
+``dv/gate/fakeram7_models.v``. They have the pins of the platform's LEF and
+Liberty views and the read timing of the behavioural model in
+``csw_ram_sp``. Their behaviour at a clock edge is listed in the following
+table.
+
+=============================== ==================== ===================
+Inputs at the edge              ``rd_out`` after     Memory
+=============================== ==================== ===================
+``ce_in`` low                   X                    kept
+``ce_in`` high, ``we_in`` low   Word at ``addr_in``  kept
+``ce_in`` high, ``we_in`` high  X                    word written
+``ce_in``, ``we_in`` or         X                    every word X
+``addr_in`` unknown
+=============================== ==================== ===================
+
+7.2 Reset check
+---------------
+
+``make gate-reset`` drives every input to its idle value from time 0: links
+down, no stream offered, no credit report or acknowledge, and each slot
+occupied with its latch closed (``presence`` high, the other slot inputs
+low). ``i_rst_n`` is held low for 8 clock edges and raised half a cycle after
+the eighth, and the core then runs for 2,000 cycles. The control outputs are
+all outputs of ``csw_top`` except ``tx_data`` and ``tx_dwen``, which have
+meaning only while ``tx_valid`` is high. They include the credit limits,
+because the interface specification (section 4.1) defines them while
+``link_up`` is low. The list is read from the port list of ``csw_top``, so a
+new output is checked too. The check fails, naming each output, when a
+control output is unknown in any cycle from the release on, or when
+``link_enable``, ``rx_ready``, ``tx_valid``, ``updfc_req`` or ``hot_reset`` is
+not low after a reset edge (interface specification, section 5.1). The
+number of unknown control outputs after each reset edge is logged.
+
+7.3 Gate-level test
+-------------------
+
+``make gate-test`` runs ``test_posted_raw_back_to_back`` of
+``test_posted`` on the netlist with the project's environment, switch model
+and scoreboards. It configures the switch with raw configuration requests
+and then sends 600 random posted writes from every port to every other port,
+at one beat per cycle, so every port receives and transmits TLPs. Two things
+differ from the Verilator run, both in ``dv/gate/test_gate_posted.py``. Every
+input is driven to its idle value at time 0, because Icarus leaves an
+undriven input at Z. The clock is held high from time 0, because the
+environment's clock starts high and its first edge would otherwise be the
+step from X at time 0, before any flop has seen reset. A monitor also fails
+the test when, after reset, a control output other than ``tx_sop``,
+``tx_eop`` and ``tx_dwen`` is unknown in any cycle, or when those three or an
+enabled dword of ``tx_data`` is unknown while ``tx_valid`` is high.
+
+7.4 Results
+-----------
+
+The netlist of the default build has 116,364 standard cells, of which 16,847
+are flops, and 20 macros (four ``fakeram7_256x256`` and sixteen
+``fakeram7_256x32``). Icarus builds it in about 15 seconds and runs about 27
+cycles per second. The results are listed in the following table, with wall
+times measured on a shared machine of 8 cores.
+
+==================== ========================================== ======= ========= ======
+Target               Run                                        Cycles  Wall time Result
+==================== ========================================== ======= ========= ======
+``make gate-reset``  76 control outputs, 8 reset edges and      2,008   84 s      fail
+                     2,000 cycles
+``make gate-test``   ``test_posted_raw_back_to_back``, seed 1,  15,025  923 s     pass
+                     649 TLPs checked by the scoreboards
+==================== ========================================== ======= ========= ======
+
+Every control output is known from the first reset edge on and obeys the
+reset values of the interface specification, section 5.1. After the release,
+``tx_eop`` of every port is unknown in every cycle, from the first edge that
+samples ``i_rst_n`` high.
+The egress reader (``csw_egress_reader``) loads its output end marker in
+every cycle without a beat, and then takes it from the link RAM's read data,
+which is unknown after a cycle without a read. The other 71 outputs stay
+known. In ``make gate-test`` the end marker is read only with ``tx_valid``,
+and no output is unknown where the monitor checks it.
+
+8. Planned Tests
 ================
 
 No test is planned beyond those of section 3.
