@@ -194,7 +194,7 @@ $(GATE_NETLIST): $(FILE_LIST) $(shell sed 's://.*::' $(FILE_LIST) | awk 'NF { pr
 
 # The netlist starts from X: no flop or macro word is initialized
 gate-reset: $(GATE_NETLIST)
-	python3 dv/gate/run.py test_gate_reset --netlist $(GATE_NETLIST) --build $(GATE_DIR)/sim
+	python3 dv/gate/run.py gate_reset --netlist $(GATE_NETLIST) --build $(GATE_DIR)/sim
 
 gate-test: $(GATE_NETLIST)
-	python3 dv/gate/run.py test_gate_posted --netlist $(GATE_NETLIST) --build $(GATE_DIR)/sim --seed $(or $(SEED),1)
+	python3 dv/gate/run.py gate_posted --netlist $(GATE_NETLIST) --build $(GATE_DIR)/sim --seed $(or $(SEED),1)

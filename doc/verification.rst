@@ -662,7 +662,7 @@ number of unknown control outputs after each reset edge is logged.
 and scoreboards. It configures the switch with raw configuration requests
 and then sends 600 random posted writes from every port to every other port,
 at one beat per cycle, so every port receives and transmits TLPs. Two things
-differ from the Verilator run, both in ``dv/gate/test_gate_posted.py``. Every
+differ from the Verilator run, both in ``dv/gate/gate_posted.py``. Every
 input is driven to its idle value at time 0, because Icarus leaves an
 undriven input at Z. The clock is held high from time 0, because the
 environment's clock starts high and its first edge would otherwise be the

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_gate_reset.py : netlist leaves reset with known control outputs
+# gate_reset.py : netlist leaves reset with known control outputs
 # =============================================================================
 
 import logging

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_gate_posted.py : one posted-write test on the netlist
+# gate_posted.py : one posted-write test on the netlist
 # =============================================================================
 
 import logging
@@ -9,7 +9,7 @@ from cocotb.simtime import get_sim_time
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 import test_posted
-from test_gate_reset import Watch, control_outputs, drive_idle
+from gate_reset import Watch, control_outputs, drive_idle
 from tb.env import CLOCK_PS, NUM_PORTS
 
 # Markers and dword enables mean something only while tx_valid is high
