@@ -657,19 +657,22 @@ number of unknown control outputs after each reset edge is logged.
 7.3 Gate-level test
 -------------------
 
-``make gate-test`` runs ``test_posted_raw_back_to_back`` of
-``test_posted`` on the netlist with the project's environment, switch model
-and scoreboards. It configures the switch with raw configuration requests
-and then sends 600 random posted writes from every port to every other port,
-at one beat per cycle, so every port receives and transmits TLPs. Two things
-differ from the Verilator run, both in ``dv/gate/gate_posted.py``. Every
-input is driven to its idle value at time 0, because Icarus leaves an
-undriven input at Z. The clock is held high from time 0, because the
-environment's clock starts high and its first edge would otherwise be the
-step from X at time 0, before any flop has seen reset. A monitor also fails
-the test when, after reset, a control output other than ``tx_sop``,
-``tx_eop`` and ``tx_dwen`` is unknown in any cycle, or when those three or an
-enabled dword of ``tx_data`` is unknown while ``tx_valid`` is high.
+``make gate-test`` runs ``test_posted_raw_back_to_back`` of ``test_posted`` on
+the netlist with the project's environment, switch model and scoreboards. It
+configures the switch with raw configuration requests and then sends 600
+random posted writes from every port to every other port, at one beat per
+cycle, so every port receives and transmits TLPs. It was chosen because it
+does so in about 15,000 cycles, which is about ten minutes at the 27 cycles
+per second that Icarus runs on the netlist. ``SEED`` sets its seed, 1 by
+default. Two things differ from the Verilator run, both in
+``dv/gate/gate_posted.py``. Every input is driven to its idle value at time 0,
+because Icarus leaves an undriven input at Z. The clock is held high from time
+0, because the environment's clock starts high and its first edge would
+otherwise be the step from X at time 0, before any flop has seen reset. A
+monitor also fails the test when, after reset, a control output other than
+``tx_sop``, ``tx_eop`` and ``tx_dwen`` is unknown in any cycle, or when those
+three or an enabled dword of ``tx_data`` is unknown while ``tx_valid`` is
+high.
 
 7.4 Results
 -----------
