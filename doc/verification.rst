@@ -662,35 +662,34 @@ the netlist with the project's environment, switch model and scoreboards. It
 configures the switch with raw configuration requests and then sends 600
 random posted writes from every port to every other port, at one beat per
 cycle, so every port receives and transmits TLPs. It was chosen because it
-does so in about 15,000 cycles, which is about ten minutes at the 27 cycles
-per second that Icarus runs on the netlist. ``SEED`` sets its seed, 1 by
-default. Two things differ from the Verilator run, both in
-``dv/gate/gate_posted.py``. Every input is driven to its idle value at time 0,
-because Icarus leaves an undriven input at Z. The clock is held high from time
-0, because the environment's clock starts high and its first edge would
-otherwise be the step from X at time 0, before any flop has seen reset. A
-monitor also fails the test when, after reset, a control output other than
-``tx_sop``, ``tx_eop`` and ``tx_dwen`` is unknown in any cycle, or when those
-three or an enabled dword of ``tx_data`` is unknown while ``tx_valid`` is
-high.
+does so in about 15,000 cycles, which Icarus runs on the netlist in 10 to 16
+minutes. ``SEED`` sets its seed, 1 by default. Two things differ from the
+Verilator run, both in ``dv/gate/gate_posted.py``. Every input is driven to
+its idle value at time 0, because Icarus leaves an undriven input at Z. The
+clock is held high from time 0, because the environment's clock starts high
+and its first edge would otherwise be the step from X at time 0, before any
+flop has seen reset. A monitor also fails the test when, after reset, a
+control output other than ``tx_sop``, ``tx_eop`` and ``tx_dwen`` is unknown in
+any cycle, or when those three or an enabled dword of ``tx_data`` is unknown
+while ``tx_valid`` is high.
 
 7.4 Results
 -----------
 
 The netlist of the default build has 116,364 standard cells, of which 16,847
 are flops, and 20 macros (four ``fakeram7_256x256`` and sixteen
-``fakeram7_256x32``). Icarus builds it in about 15 seconds and runs about 27
+``fakeram7_256x32``). Icarus builds it in 10 to 30 seconds and runs 16 to 28
 cycles per second. The results are listed in the following table, with wall
 times measured on a shared machine of 8 cores.
 
-==================== ========================================== ======= ========= ======
-Target               Run                                        Cycles  Wall time Result
-==================== ========================================== ======= ========= ======
-``make gate-reset``  76 control outputs, 8 reset edges and      2,008   84 s      fail
+==================== ========================================== ======= ========== ======
+Target               Run                                        Cycles  Wall time  Result
+==================== ========================================== ======= ========== ======
+``make gate-reset``  76 control outputs, 8 reset edges and      2,008   1.5-3 min  fail
                      2,000 cycles
-``make gate-test``   ``test_posted_raw_back_to_back``, seed 1,  15,025  923 s     pass
+``make gate-test``   ``test_posted_raw_back_to_back``, seed 1,  15,148  12-16 min  pass
                      649 TLPs checked by the scoreboards
-==================== ========================================== ======= ========= ======
+==================== ========================================== ======= ========== ======
 
 Every control output is known from the first reset edge on and obeys the
 reset values of the interface specification, section 5.1. After the release,
