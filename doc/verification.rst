@@ -663,15 +663,17 @@ configures the switch with raw configuration requests and then sends 600
 random posted writes from every port to every other port, at one beat per
 cycle, so every port receives and transmits TLPs. It was chosen because it
 does so in about 15,000 cycles, which Icarus runs on the netlist in 10 to 16
-minutes. ``SEED`` sets its seed, 1 by default. Two things differ from the
-Verilator run, both in ``dv/gate/gate_posted.py``. Every input is driven to
-its idle value at time 0, because Icarus leaves an undriven input at Z. The
-clock is held high from time 0, because the environment's clock starts high
-and its first edge would otherwise be the step from X at time 0, before any
-flop has seen reset. A monitor also fails the test when, after reset, a
-control output other than ``tx_sop``, ``tx_eop`` and ``tx_dwen`` is unknown in
-any cycle, or when those three or an enabled dword of ``tx_data`` is unknown
-while ``tx_valid`` is high.
+minutes. ``SEED`` sets its seed, 1 by default. Because cocotb seeds each test
+from its module and name as well, the traffic differs from that of the
+Verilator run with the same seed. Two things differ from the Verilator run,
+both in ``dv/gate/gate_posted.py``. Every input is driven to its idle value at
+time 0, because Icarus leaves an undriven input at Z. The clock is held high
+from time 0, because the environment's clock starts high and its first edge
+would otherwise be the step from X at time 0, before any flop has seen reset.
+A monitor also fails the test when, after reset, a control output other than
+``tx_sop``, ``tx_eop`` and ``tx_dwen`` is unknown in any cycle, or when those
+three or an enabled dword of ``tx_data`` is unknown while ``tx_valid`` is
+high.
 
 7.4 Results
 -----------
