@@ -44,7 +44,7 @@ ELAB_TARGETS   := $(addprefix elab-,$(BUILDS))
 .PHONY: help lint lint-regs lint-format test test-minimum elab model mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 help:
-	@echo "targets: lint test test-minimum elab model mutants size synth clean"
+	@echo "targets: lint test test-minimum elab model mutants size synth gate-reset gate-test clean"
 	@echo "test options: BUILD=\"-GHOTPLUG_EN=0 -GINTX_EN=0\" TESTS=<name>[,<name>] SEED=<n>"
 
 # =============================================================================

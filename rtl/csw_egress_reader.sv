@@ -346,7 +346,8 @@ module csw_egress_reader
     end
   end
 
-  // Output register, data loaded only with a beat
+  // Output register, data loaded only with a beat. The end marker is gated
+  // with the beat because an idle cycle's link data is an unread RAM word.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
@@ -355,7 +356,7 @@ module csw_egress_reader
     end else if (advance) begin
       out_valid_r <= head_avail;
       out_sop_r   <= sop_next_r;
-      out_eop_r   <= beat_eop;
+      out_eop_r   <= head_avail && beat_eop;
     end
   end
 
