@@ -4,9 +4,10 @@
 
 import cocotb
 
+from model import tlp_build as build
 from tb.bench import HOST_BASE, raw_bench, requester
 from tb.env import UP_RATE
-from tb.pcie import mem_window, mem_write
+from tb.pcie import mem_read, mem_window, mem_write
 from tb.stream import FRAMING_BYTES
 
 # -----------------------------------------------------------------------------
@@ -114,17 +115,25 @@ async def test_target_posted_rate_after_small_writes(dut):
 # -----------------------------------------------------------------------------
 # Idle latency
 # -----------------------------------------------------------------------------
-async def one_latency(env, source_port: int, target_port: int, size: int) -> int:
+def payload(seed: int, size: int) -> bytes:
+    return bytes((seed * 31 + index * 7) & 0xFF for index in range(size))
+
+
+async def one_latency(env, source_port: int, target_port: int, tlp: bytes) -> int:
+    sink = env.ports[target_port].sink
+    before = len(sink.received)
+    offer = env.send(source_port, tlp)
+    await env.wait_until(lambda: len(sink.received) > before, 2000, f"the TLP from port {source_port} to leave")
+    await env.drain(limit=2000)
+    return sink.received[before].first_valid - offer.accepted
+
+
+def write_to(source_port: int, target_port: int, size: int) -> bytes:
     if target_port == 0:
         address = HOST_BASE + 0x100
     else:
         address = mem_window(target_port)[0] + 0x100
-    sink = env.ports[target_port].sink
-    before = len(sink.received)
-    offer = env.send(source_port, mem_write(address, bytes(range(size)), requester(source_port)))
-    await env.wait_until(lambda: len(sink.received) > before, 2000, "the write to leave the switch")
-    await env.drain(limit=2000)
-    return sink.received[before].first_valid - offer.accepted
+    return mem_write(address, bytes(range(size)), requester(source_port))
 
 
 @cocotb.test()
@@ -142,7 +151,43 @@ async def test_target_idle_latency(dut):
     for name, source_port, target_port, size in cases:
         worst = 0
         for _ in range(4):
-            worst = max(worst, await one_latency(env, source_port, target_port, size))
+            worst = max(worst, await one_latency(env, source_port, target_port,
+                                                 write_to(source_port, target_port, size)))
+            await env.cycles(30)
+        report(dut._log, name, worst, LATENCY_LIMIT, worst <= LATENCY_LIMIT)
+        if worst > LATENCY_LIMIT:
+            failures.append(f"{name} {worst} cycles")
+    env.finish()
+    assert not failures, "idle latency above the limit: " + ", ".join(failures)
+
+
+@cocotb.test()
+async def test_idle_latency_more_paths(dut):
+    """Peer writes of many beats, reads both ways and completions of one and many beats."""
+    env = await raw_bench(dut)
+    cases = (
+        ("latency_peer_multibeat", 2, 3,
+         lambda tag: mem_write(mem_window(3)[0] + 0x100, payload(tag, 256), requester(2), tag)),
+        ("latency_peer_pair_multibeat", 1, 2,
+         lambda tag: mem_write(mem_window(2)[0] + 0x100, payload(tag, 256), requester(1), tag)),
+        ("latency_peer_pair_1beat", 4, 3,
+         lambda tag: mem_write(mem_window(3)[0] + 0x200, payload(tag, 4), requester(4), tag)),
+        ("latency_read_down_1beat", 0, 1,
+         lambda tag: mem_read(mem_window(1)[0] + 0x100, 64, requester(0), tag)),
+        ("latency_read_up_1beat", 3, 0,
+         lambda tag: mem_read(HOST_BASE + 0x100, 64, requester(3), tag)),
+        ("latency_cpl_down_1beat", 0, 2,
+         lambda tag: build.completion(requester(2), requester(0), tag, payload(tag, 4))),
+        ("latency_cpl_down_multibeat", 0, 4,
+         lambda tag: build.completion(requester(4), requester(0), tag, payload(tag, 256))),
+        ("latency_cpl_up_multibeat", 1, 0,
+         lambda tag: build.completion(requester(0), requester(1), tag, payload(tag, 256))),
+    )
+    failures = []
+    for name, source_port, target_port, make in cases:
+        worst = 0
+        for tag in range(4):
+            worst = max(worst, await one_latency(env, source_port, target_port, make(tag)))
             await env.cycles(30)
         report(dut._log, name, worst, LATENCY_LIMIT, worst <= LATENCY_LIMIT)
         if worst > LATENCY_LIMIT:
