@@ -90,9 +90,16 @@ test:
 	CSW_RTL_DIR="$(CSW_RTL_DIR)" PYTHONDONTWRITEBYTECODE=1 \
 	python3 -m pytest dv -q -p no:cacheprovider -o empty_parameter_set_mark=fail_at_collect
 
-# The whole suite on the minimum build, for CI
+# The minimum build differs from the default only in the slot registers and
+# outputs, INTx and the capability and interrupt fields that report them, so
+# only the top-level modules that check those run on it. The unit tests cover
+# every build already and are not run again.
+MINIMUM_TESTS  := test_cfg_space test_hotplug test_intx test_rc_enum
+
 test-minimum:
-	$(MAKE) --no-print-directory test BUILD="$(PARAMS_minimum)"
+	BUILD="$(PARAMS_minimum)" TESTS="$(MINIMUM_TESTS)" SEED="$(SEED)" \
+	CSW_RTL_DIR="$(CSW_RTL_DIR)" PYTHONDONTWRITEBYTECODE=1 \
+	python3 -m pytest dv/test_top.py -q -p no:cacheprovider -o empty_parameter_set_mark=fail_at_collect
 
 # =============================================================================
 # Elaboration
