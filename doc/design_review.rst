@@ -58,10 +58,12 @@ The findings are listed in the following table.
      - Ingress 0 writes one full copy per downstream port with link up, from
        a 51-cell replication reserve, and enqueues them as posted TLPs from
        port 0 before its next TLP.
-     - ``test_broadcast`` (a broadcast followed at once by writes and reads to
-       every port with the ordering scoreboard, vendor-defined broadcasts with
-       no data, 4 and 512 bytes, the reserve filled on a starved port); ingress
-       unit cases for every link mask and chain.
+     - ``test_broadcast_then_requests`` (writes and reads to every port at
+       once behind a broadcast, with the ordering scoreboard),
+       ``test_broadcast_vendor_sizes`` (no data, 4 and 512 bytes) and
+       ``test_broadcast_reserve_full``; ingress unit cases
+       ``test_broadcast_copies`` (every link mask) and
+       ``test_broadcast_then_requests``.
    * - DR-03
      - Two reads to one endpoint: the second enqueue wrote the descriptor slot
        that the dequeue of the first was reading, stranding the second read or
@@ -82,8 +84,10 @@ The findings are listed in the following table.
      - The descriptor carries the credits to return (source, class, data)
        apart from the credits needed at egress.
      - Configuration writes open every top-level test with port 0's
-       non-posted class at 4 headers; the credit check at quiescence in
-       ``test_errors`` and ``test_routing`` (many UR completions).
+       non-posted class at 4 headers; ``test_rc_enum`` (several hundred
+       configuration requests); the credit check at quiescence in
+       ``test_errors`` and ``test_routing`` (many UR completions);
+       ``test_cx7_ur_credit_to_requester``.
    * - DR-05
      - Under bank contention a configuration completion written by the local
        writer was overwritten by the ingress's pending head write, and a
@@ -98,9 +102,10 @@ The findings are listed in the following table.
        so the flush freed another TLP's cells.
      - critical
      - The egress frees the head cell only when the last beat is accepted.
-     - Egress unit tests ``test_idle_latency``, ``test_head_free_starved``
-       and the flush cases (head freed after the last beat, or kept for the
-       UR completion); ``test_link_down_mid_transmission`` and
+     - Egress unit tests ``test_link_down_mid_tlp``,
+       ``test_link_down_each_class`` (head freed after the last beat) and
+       ``test_flush_request_handover`` (head kept for the UR completion);
+       ``test_link_down_mid_transmission`` and
        ``test_cx3_cut_posted_counted_once`` with the cell conservation
        assertions.
    * - DR-07
@@ -156,7 +161,7 @@ The findings are listed in the following table.
      - The store holds 1024 cells in four banks.
      - Cell budget in the design specification, section 5; flow-control
        assertion ``a_pool_budget``; ``make synth`` lists the macros (four
-       fakeram7_256x256 and twelve fakeram7_256x32).
+       fakeram7_256x256 and sixteen fakeram7_256x32).
    * - DR-13
      - The hot-plug and INTx logic is about 6% of the default build, so the
        minimum build cannot be 15% smaller.
@@ -172,8 +177,9 @@ The findings are listed in the following table.
      - Link-enable of port n stays low until every TLP received from port n
        has left the store; then the credit counters are cleared and the
        initial limits loaded.
-     - ``test_link_bounce_posted_window_spent``; the restart assertion of
-       ``csw_top``. Rule in the interface specification, section 5.2.
+     - ``test_link_bounce_posted_window_spent``; assertion
+       ``a_restart_rx_idle`` of ``csw_top``. Rule in the interface
+       specification, section 5.2.
    * - SR-2
      - A read routed to port 2 while its link was up was enqueued after the
        link-down flush had drained, so it was never answered, or reached the
@@ -199,7 +205,7 @@ The findings are listed in the following table.
        one source field.
      - critical
      - The descriptor has ``stamp_src`` and ``ret_src``.
-     - Ordering message model (make model); ``test_cx5_ur_behind_posted``
+     - Ordering message model (``make model``); ``test_cx5_ur_behind_posted``
        and ``test_cx7_ur_credit_to_requester``.
    * - SR-5
      - After long DMA writes emptied the pool, each downstream non-posted
@@ -229,7 +235,7 @@ The findings are listed in the following table.
      - critical
      - Head descriptors stay whole in flops. The queue's area is cut in the
        enqueue path instead (one arbitrated enqueue per cycle).
-     - ``test_ar01_starved_list_past_recycle`` (ten TLPs held 3,000 cycles
+     - ``test_starved_list_past_recycle`` (ten TLPs held 3,000 cycles
        while 2,660 cells of other traffic pass); queue unit test
        ``starved_list_recycle``.
    * - AR-02
@@ -238,7 +244,7 @@ The findings are listed in the following table.
      - major
      - As AR-01. No stage was added on the idle path.
      - ``test_target_idle_latency`` and ``test_idle_latency_more_paths``:
-       9 cycles on every path.
+       at most 9 cycles on every path.
    * - AR-03
      - With one credit return per source per cycle, a second return to port
        0's posted class in the same cycle was dropped, and after 29 losses
@@ -250,8 +256,8 @@ The findings are listed in the following table.
        exactly once.
      - fc unit tests ``test_same_source_returns`` and
        ``test_random_returns_with_backpressure``;
-       ``test_ar03_returns_across_pairs`` (ports 1 and 3 end writes in the
-       same cycle 62 times, every posted credit back once);
+       ``test_returns_across_pairs`` (ports 1 and 3 end writes in the
+       same cycle 124 times at seed 1, every posted credit back once);
        ``a_return_once`` in every simulation.
    * - AR-04
      - A chain cut by link-down, or a payload shorter than its Length, ends
@@ -262,8 +268,8 @@ The findings are listed in the following table.
      - The discard engine frees exactly the cells the ingress counts as
        written and never reads the last cell's link. A cut TLP's credits are
        returned.
-     - ``test_ar04_cut_and_short_tlps`` (72 cut writes, 144 short payloads,
-       39,140 cells); store unit tests ``test_cut_chains`` and
+     - ``test_cut_and_short_tlps`` (72 cut writes, 144 short payloads,
+       38,980 cells at seed 1); store unit tests ``test_cut_chains`` and
        ``test_cut_chain_reuse``; ingress unit tests ``test_link_down_cut``,
        ``test_short_payload`` and ``test_link_down_while_stalled``; the cell
        conservation assertions of ``csw_store`` in every simulation.
@@ -291,8 +297,9 @@ The findings are listed in the following table.
        lower half is sent, which frees the skid cell one beat earlier. Both
        pairs then deliver 100% of the offered 95% with no stall of port 0. At
        both links' full rate port 0 still stalls (listed known failure).
-     - ``test_pair_link_rate`` and ``test_pair_link_rate_ports34``;
-       ``test_ar03_paired_returns`` at the full rate (listed known failure).
+     - ``test_pair_link_rate_ports12`` and ``test_pair_link_rate_ports34``;
+       ``test_returns_within_pair`` at the full rate (0 stall cycles at seed
+       1, a listed known issue at seeds 2 and 4).
    * - IR-3
      - Four endpoints writing 512-byte posted writes upstream together fill
        about 88% of the upstream link. The shared pool of 209 cells backs
@@ -302,8 +309,8 @@ The findings are listed in the following table.
      - None in this build. The store's cells are set by the two targets'
        windows (DR-12). The figure is stated in the design specification,
        section 5.
-     - ``test_dma_write_four_ports`` (listed known failure);
-       ``test_dma_write_one_port`` reaches the link rate.
+     - ``test_dma_write_four_ports`` (99.5% of the upstream link once RV-11
+       was fixed); ``test_dma_write_one_port`` reaches the link rate.
    * - IR-4
      - During ``rc.enumerate()`` the root complex numbers one bridge at a
        time. While it scanned below bridge 1, bridges 2 to 4 still held bus
@@ -346,15 +353,19 @@ The findings are listed in the following table.
      - The link state of the other ports is sampled with the header beat,
        and a header waiting in the beat register holds the flush of the
        ports it saw up.
-     - ``test_link_down_starved_returns_at_once``.
+     - ``test_link_down_starved_returns_at_once``;
+       ``test_link_down_routed_before_fall`` (a read from port 0 with the link
+       falling 1 to 13 cycles after its header is taken and training again
+       at once).
    * - PS-01
      - A broadcast whose Length exceeds Max_Payload_Size (up to 1024 dwords)
        needed more reserve than 51 cells and would wait at port 0 forever.
      - critical
      - A broadcast longer than 512 bytes takes no reserve and is dropped as
        malformed.
-     - Ingress unit case of malformed broadcasts; ``test_broadcast`` (above
-       Max_Payload_Size and wrong Length).
+     - Ingress unit case ``test_broadcast_malformed``;
+       ``test_broadcast_malformed`` (above Max_Payload_Size and wrong
+       Length).
    * - PS-02
      - A broadcast waiting for the reserve holds port 0 and the flush of a
        port that fell meanwhile while a port holding an earlier copy is
@@ -362,15 +373,16 @@ The findings are listed in the following table.
      - major
      - None in this design: the copies keep the header's snapshot, as every
        TLP does (IR-7). Listed as a limitation.
-     - ``test_broadcast`` (reserve full on a starved port, blocking port's
-       link falling during the wait).
+     - ``test_broadcast_reserve_full`` and
+       ``test_broadcast_waiting_link_down``.
    * - PS-03
      - A port whose link fell before its PME_Turn_Off mark was set stayed
        awaited, so no PME_TO_Ack was ever sent.
      - major
      - Marks are a level rule: cleared and not set while the link is down.
-     - ``csw_svc`` unit cases; ``test_pm_msgs`` (link-down in place of an
-       ack, copy stuck on a starved port).
+     - ``csw_svc`` unit case ``test_pme_gathering``;
+       ``test_pm_turn_off_link_down`` and
+       ``test_pm_turn_off_starved_port``.
    * - PS-04
      - A PME_Turn_Off decided while the previous PME_TO_Ack waited for the
        writer was answered by that stale offer, or never.
@@ -378,15 +390,19 @@ The findings are listed in the following table.
      - The owed flag clears when the offer is chosen, so the later
        Turn_Off sets it again and gets its own PME_TO_Ack. A Turn_Off mark
        wins over an ack in the same cycle.
-     - ``csw_svc`` unit cases; ``test_pm_msgs`` (three Turn_Offs back to
-       back with port 0's egress held).
+     - ``csw_svc`` unit case ``test_pme_gathering``;
+       ``test_pm_turn_off_no_port`` (three Turn_Offs back to back with port
+       0's egress held) and ``test_pm_turn_off_twice``.
    * - PS-05
      - A bridge's own interrupt cleared with its port's wires while the link
        was down, so an adapter inserted into an empty slot raised nothing.
      - major
      - The own interrupt is ORed in beside the message wires and does not
        depend on the link.
-     - ``test_intx`` (bridge interrupts); ``test_hotplug`` (insertion).
+     - ``csw_svc`` unit case ``test_own_interrupt``;
+       ``test_intx_with_hotplug`` and ``test_intx_link_down`` (bridge
+       interrupt raised while the link is down); ``test_hp_events_during_flush``
+       (insertion while the link is down).
    * - PS-06
      - Set_Slot_Power_Limit messages written for an idle or starved port
        used up the local writer's 8 cells and blocked error and INTx
@@ -394,23 +410,26 @@ The findings are listed in the following table.
      - major
      - One message per port in the store at most, cleared by the local return
        of that port; none is requested while the link is down.
-     - ``csw_svc`` unit cases (local returns at random delays);
-       ``test_hotplug`` (64h writes).
+     - ``csw_svc`` unit cases ``test_slot_power_merge_while_offered`` and
+       ``test_random_mix`` (local returns at random delays);
+       ``test_hp_slot_power_limit`` (64h writes).
    * - PS-07
      - cocotbext-pcie 0.2.16 lists PME_TO_Ack as 1Ah, against 1Bh in the
        base specification, and decodes no message header.
      - major
      - 1Bh is used, and the interface specification says so. The testbench
        adapters record messages themselves.
-     - ``test_pm_msgs``.
+     - ``test_pm_turn_off_acks`` and the other PME_TO_Ack cases of
+       ``test_pm_msgs``.
    * - PS-08
      - Synchronizers restarting after reset set change bits and
        Set_Slot_Power_Limit for pins and links that were already high.
      - major
      - Every edge detector, the link edges included, settles for three
        cycles after reset.
-     - ``csw_svc`` unit cases; ``test_hotplug`` (block reset with inputs
-       held).
+     - ``csw_svc`` unit case ``test_reset_mid_traffic``;
+       ``test_hp_registers_at_reset`` and ``test_hp_block_reset`` (block
+       reset with inputs held).
    * - PS-09
      - INTx on port 0 and the Traffic Class check of these messages were
        neither built nor listed.
@@ -457,7 +476,7 @@ The findings are listed in the following table.
        full.
      - Egress unit case ``test_ready_drop_refill`` (ready dropped for 1 to 3
        cycles at every offset of a refill, both widths); ``a_skid_room`` in
-       every simulation; ``test_pair_link_rate``.
+       every simulation; ``test_pair_link_rate_ports12``.
    * - RB-02
      - The plan kept one decoder per port, although the pair's one write slot
        already limits a pair to one TLP per cycle.
@@ -484,8 +503,10 @@ The findings are listed in the following table.
      - A waiting header keeps the port's ``o_busy`` high, and ``csw_fc``
        counts a receipt while the link was up or the ingress busy in the
        cycle before.
-     - Ingress unit case with the link falling 0 to 3 cycles after a header
-       lost the decoder; ``test_link_down``.
+     - Ingress unit case ``test_pair_link_down_while_waiting`` (the link
+       falling 0 to 3 cycles after a header lost the decoder);
+       ``test_pair_header_waiting_at_link_down`` (the same at the top level,
+       1 to 4 cycles after the beat, on both ports of pair 3 and 4).
    * - RV-02
      - A header waiting for the shared decoder was not covered by
        ``o_busy``, so a flush UR could pass an earlier posted write of the
@@ -494,17 +515,20 @@ The findings are listed in the following table.
      - The waiting header sits in the beat stage, which is part of
        ``o_busy``, and it keeps the link state sampled with its beat. An
        assertion checks that no header is pending while ``o_busy`` is low.
-     - As RV-01, with the ordering scoreboard.
+     - Ingress unit case ``test_pair_link_down_while_waiting`` (the waiting
+       header counts as busy); ``test_pair_header_waiting_at_link_down``
+       (the flush's UR completion waits behind the write) with the ordering
+       scoreboard.
    * - RV-03
      - One pair's read slot was asked for 94% of its cycles at both links'
        full rate, because each head free took a cycle of it.
      - major
      - Head frees are served on the store's last reader slot beside the
        discard engine.
-     - ``test_ar03_paired_returns`` and ``test_ar03_paired_returns_with_drops``
+     - ``test_returns_within_pair`` and ``test_returns_within_pair_with_drops``
        (0 stall cycles at seed 1; port 0's posted UpdateFC spacing is 4
-       cycles, which took the longest loop from 313 to 299 cycles). At seed 3
-       the plain case stalls 32 cycles, a listed known issue.
+       cycles, which took the longest loop from 313 to 299 cycles). At seeds 2
+       and 4 the plain case stalls 6 and 18 cycles, a listed known issue.
    * - RV-04
      - Four ports need about 17 posted headers together, 229 cells above
        their floors, and the pool held 203.
@@ -526,7 +550,7 @@ The findings are listed in the following table.
        must grow within a few credit loops.
      - ``csw_fc`` unit cases ``test_growth_shared_evenly`` and
        ``test_reclaim_for_late_classes``, and the rate run with one endpoint
-       writing alone first.
+       writing alone first (``test_four_endpoints_after_one``).
    * - RV-06
      - No entry of the ingress write buffer can be removed: each covers a
        cycle between a beat's transfer and its cell's grant, or the
@@ -534,7 +558,8 @@ The findings are listed in the following table.
      - major
      - None in this change. The sizing by cycle is in the design
        specification, section 3.1. Pooling a pair's lanes is left open.
-     - ``make size``; ingress unit rate cases.
+     - ``make size``; ingress unit rate cases ``test_pair_alone_at_stream_rate``
+       and ``test_pair_back_to_back``.
    * - RV-07
      - A pair decoder needs the comparator sets of all five bridges, and
        without a mask by source port a request in its own bridge's window

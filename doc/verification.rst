@@ -200,7 +200,8 @@ Module                   Contents
                          above a subordinate bus, and a memory window shrunk, moved and
                          restored with writes and reads queued for it
 ``test_targets``         First target, first target after a burst of one-dword writes,
-                         idle latency in both directions, InitFC values of every port
+                         idle latency in both directions and on the peer, read and
+                         completion paths, InitFC values of every port
 ``test_reset``           Block reset in mid-traffic, repeated resets at random points,
                          a configuration write as the first TLP after reset. Each
                          downstream link-down alone and in mid-traffic, upstream
@@ -228,13 +229,22 @@ Module                   Contents
 ``test_dma_writes``      512-byte writes upstream at the link rate from the endpoint
                          behind port 1 alone, then from all four endpoints sharing the
                          upstream link
-``test_restructure``     Port 2's posted credits held while more than the whole store is
-                         recycled, then released. Writes from port 0 to ports 1 and 2
-                         ending in the same cycle, and to ports 1 and 3 at 95% of each
-                         link. Writes from port 0 to each pair of downstream ports at
-                         95% of each link. Writes cut by link-down after 2 to 4 cells and
-                         payloads shorter than their Length, on every downstream port.
-                         Idle latency of the peer, read and completion paths
+``test_store_recycle``   Port 2's posted credits held while more than the whole store is
+                         recycled around ten waiting writes, a read and completions,
+                         then released
+``test_posted_returns``  Writes from port 0 at the upstream rate to ports 1 and 2, which
+                         share a bank slot pair, ending in the same cycle, also with
+                         unroutable writes mixed in, and to ports 1 and 3 at 95% of each
+                         link. Every posted credit returned to port 0 once
+``test_pair_link_rate``  Writes from port 0 to both ports of each pair at 95% of each
+                         link, the rate each port delivers
+``test_cut_tlps``        Writes cut by link-down after 2 to 4 cells and payloads shorter
+                         than their Length, on every downstream port in turn
+``test_pair_link_down``  Both ports of pair 3 and 4 take a one-beat write in the same
+                         cycle, so one header waits for the shared decoder, and one
+                         port's link falls 1 to 4 cycles later with a read from port 0
+                         queued for it. The write is forwarded once and the flush's UR
+                         completion waits behind it
 ``test_ordering_cases``  Every row of the ordering table, with A and B sent from port 0
                          and a TLP of B's class from port 2 to port 3, while port 3's
                          partner holds A's class (or B's) for 600 cycles. Each row's
@@ -350,9 +360,23 @@ Module                   Contents
                          every credit window checked
 ======================== ===============================================================
 
-CI runs ``test_random`` on seed 1 in both builds. Outside CI, seeds 1 to 10
-of the default build were run on the design as built, five cases each and
-about 120,000 cycles per seed, and all passed.
+CI runs ``test_random`` on seed 1. Outside CI, seeds 1 to 10 of the default
+build were run on the design as built, five cases each and about 120,000
+cycles per seed, and all passed.
+
+CI runs every module on the default build and only ``test_cfg_space``,
+``test_hotplug``, ``test_intx`` and ``test_rc_enum`` on the minimum build
+(``make test-minimum``, list ``MINIMUM_TESTS`` in the Makefile). The minimum
+build removes the slot registers and events, the Set_Slot_Power_Limit
+messages of ports 1 to 4, the INTx wires and the bridges' own interrupts. It
+holds the slot outputs at Slot Control's reset values and clears Slot
+Implemented and Interrupt Pin (interface specification, sections 9 and 11).
+Those four modules read each register and field that changes, drive the slot
+inputs and send INTx messages from every port. The other units are the same
+RTL with the same parameters in both builds, and ``csw_svc`` and ``csw_cfg``
+have unit tests on all four combinations of ``HOTPLUG_EN`` and ``INTX_EN``.
+``make test BUILD="-GHOTPLUG_EN=0 -GINTX_EN=0"`` still runs the whole suite
+on the minimum build.
 
 4. Targets
 ==========
@@ -377,16 +401,16 @@ Test                                     Figure                                 
                                          upstream link
 ``test_dma_write_four_ports``            Each port's rate, share of a quarter of the  80%
                                          measured total
-``test_ar03_paired_returns``             Cycles in which port 0's partner had a write 0
+``test_returns_within_pair``             Cycles in which port 0's partner had a write 0
                                          ready but no posted credit, in 30,000 cycles
-``test_ar03_paired_returns_with_drops``  The same with every sixteenth write          0
+``test_returns_within_pair_with_drops``  The same with every sixteenth write          0
                                          unroutable
-``test_ar03_returns_across_pairs``       Cycles in which port 0's partner had a write 0
+``test_returns_across_pairs``            Cycles in which port 0's partner had a write 0
                                          ready but no posted credit, writes to ports
                                          1 and 3 at 95% of each link
-``test_pair_link_rate``                  Rate delivered on port 1 and on port 2,      95%
+``test_pair_link_rate_ports12``          Rate delivered on port 1 and on port 2,      95%
                                          share of the rate offered (95% of each link)
-``test_pair_link_rate``                  Cycles in which port 0's partner had a write 0
+``test_pair_link_rate_ports12``          Cycles in which port 0's partner had a write 0
                                          ready but no posted credit, same run
 ``test_pair_link_rate_ports34``          The same two figures for ports 3 and 4       95%, 0
 ``test_idle_latency_more_paths``         Idle latency of every path it measures       10 cycles
@@ -405,6 +429,61 @@ Test                                     Figure                                 
                                          taken
 ``test_pair_burst_ports34``              The same for ports 3 and 4                   0.9
 ======================================== ============================================ =========
+
+Each measured run lasts only as long as its figure needs, because the long
+runs set the time of ``make test``. A credit loop takes about 300 cycles, and
+the core requests an UpdateFC for every class at least every 18,000 cycles
+(interface specification, section 4). The length of each run and its reason
+are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - Tests
+     - Length in cycles
+     - Reason
+   * - ``test_target_posted_rate``,
+       ``test_target_posted_rate_after_small_writes``
+     - 50,000
+     - The first target is stated over 50,000 cycles.
+   * - ``test_target_completion_rate``,
+       ``test_completion_rate_after_writes``
+     - 5,000, then 20,000 measured
+     - The completion windows grow during the warm-up. About 60 credit loops
+       are measured, so the data of one loop moves the figure by less than
+       2%. The 10,000 cycles of writes before the second case empty the
+       shared pool (SR-5).
+   * - ``test_dma_write_one_port``, ``test_dma_write_four_ports``
+     - 3,000, then 20,000 measured
+     - As for the second target, with the posted windows of ports 1 to 4.
+   * - ``test_returns_within_pair``,
+       ``test_returns_within_pair_with_drops``,
+       ``test_returns_across_pairs``
+     - 30,000
+     - The return check needs more than 29 same-cycle ends (124 to 709 at
+       seed 1), and a backlog on the pair lengthens port 0's credit loop only
+       after thousands of cycles (RV-03).
+   * - ``test_pair_link_rate_ports12``, ``test_pair_link_rate_ports34``
+     - 3,000, then 9,000 measured
+     - About 30 credit loops and 400 writes per port. The fault of IR-2
+       delivered about 92% of the offered rate, which any window of this
+       length shows.
+   * - ``test_pair_rate_*``
+     - 2,000, then 5,000 measured
+     - Growth of the posted and completion windows, then about 16 loops.
+   * - Starvation tests, ``test_dr08_odd_credits_store_nearly_full``,
+       ``test_fc_growth_*``
+     - 20,000 held, growth waits up to 19,000
+     - The hold spans one 18,000-cycle UpdateFC of every class, so the held
+       class stays starved across its periodic UpdateFC, and a growth that
+       comes only with that UpdateFC is still measured.
+   * - ``test_starved_list_past_recycle``
+     - 3,000 and 1,536 cells at least
+     - The store must recycle one and a half times while the list waits.
+   * - Full-rate runs that end each ``test_link_down`` test
+     - 5,000
+     - About 16 credit loops at port 0's full rate after the flush.
 
 The starvation tests hold one class of one port for at least 20,000 cycles
 after the partner's last header is spent, and require that every other listed
@@ -492,7 +571,7 @@ following table shows.
 ===== ======================================== ==============================================
 ID    Test                                     Stimulus and check
 ===== ======================================== ==============================================
-AR-01 ``test_ar01_starved_list_past_recycle``  Ten posted TLPs of 4 to 512 bytes from four
+AR-01 ``test_starved_list_past_recycle``       Ten posted TLPs of 4 to 512 bytes from four
                                                sources, a root read and completions wait for
                                                port 2 while at least 3,000 cycles and 1,536
                                                cells of other traffic pass. Content, order
@@ -500,27 +579,27 @@ AR-01 ``test_ar01_starved_list_past_recycle``  Ten posted TLPs of 4 to 512 bytes
 AR-02 ``test_target_idle_latency``,            One-beat and many-beat TLPs of every class
       ``test_idle_latency_more_paths``         downstream, upstream and peer to peer, paired
                                                and unpaired ports, at most 10 cycles
-AR-03 ``test_ar03_paired_returns``,            256-byte writes from port 0 at 126 Gb/s to
-      ``test_ar03_returns_across_pairs``,      ports 1 and 2 in pairs of random order, more
-      ``test_ar03_paired_returns_with_drops``  than 29 same-cycle ends, and the same with
+AR-03 ``test_returns_within_pair``,            256-byte writes from port 0 at 126 Gb/s to
+      ``test_returns_across_pairs``,           ports 1 and 2 in pairs of random order, more
+      ``test_returns_within_pair_with_drops``  than 29 same-cycle ends, and the same with
                                                unroutable writes dropped at the ingress.
                                                The same to ports 1 and 3, which sit in
                                                different pairs, at 95% of each link. Every
                                                header and data credit seen once in port 0's
                                                limit, no posted credit stall of port 0, and
                                                port 0's window whole
-AR-04 ``test_ar04_cut_and_short_tlps``         512-byte writes cut by link-down after 4 to 8
+AR-04 ``test_cut_and_short_tlps``              512-byte writes cut by link-down after 4 to 8
                                                beats, and writes whose payload stops short of
                                                a Length of 128 dwords on the same port and on
                                                port 0, on every downstream port in turn until
                                                these TLPs have taken more than 1,024 cells.
                                                InitFC after each link-up, content and windows
                                                checked
-AR-05 ``test_pair_link_rate``,                 256-byte writes from port 0 to the two ports
+AR-05 ``test_pair_link_rate_ports12``,         256-byte writes from port 0 to the two ports
       ``test_pair_link_rate_ports34``          of one pair, each offered 95% of its link for
-                                               30,000 cycles. Each port delivers at least
+                                               12,000 cycles. Each port delivers at least
                                                95% of its offered rate over cycles 3,000 to
-                                               30,000, port 0 never stalls for posted
+                                               12,000, port 0 never stalls for posted
                                                credits, returns checked as for AR-03
 ===== ======================================== ==============================================
 
@@ -556,6 +635,14 @@ CX-5   ``test_cx5_ur_behind_posted``                Counterexample 5
 CX-6   ``test_cx6_ur_after_later_posted``           Counterexample 6
 CX-8   ``test_cx8_flush_behind_ingress``            Counterexample 8, with writes of 4, 128
                                                     and 512 bytes
+RV-01, ``test_pair_header_waiting_at_link_down``    Ports 3 and 4 take a one-beat write in
+RV-02                                               the same cycle, so one header waits for
+                                                    the pair's decoder, and the link of one
+                                                    falls 1 to 4 cycles later with a read
+                                                    from port 0 queued for it. The write is
+                                                    forwarded once, and the UR completion
+                                                    waits behind it while port 0's partner
+                                                    holds its posted credits
 ====== ============================================ ==========================================
 
 Every test of ``test_link_down`` also checks exactly one answer per request,
