@@ -462,7 +462,9 @@ The findings are listed in the following table.
      - minor
      - The shared pool is 203 cells, which still holds its 11 growth steps
        (design specification, section 5).
-     - Store unit test with the lookahead.
+     - Store unit tests of the full-size store, whose monitor checks writer
+       0's lookahead in every cycle (``test_random_traffic``); assertion
+       ``a_pool_budget``.
    * - RB-01
      - Ports 1 to 4 lost a cell when the upper-half register went and reads
        were still paced until a cell's first beat entered the output
