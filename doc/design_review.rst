@@ -168,7 +168,8 @@ The findings are listed in the following table.
      - major
      - No fix without padding. The figure is reported as measured.
      - ``make synth`` and ``make size`` on both builds. The minimum build is
-       about 2% smaller in both, a listed miss.
+       2.0% smaller in the hierarchical count and 0.2% in the flow's, a
+       listed miss.
    * - SR-1
      - After a link bounce, the credits of old TLPs still stored were returned
        to the new link on top of its InitFC, so the partner held credits that
