@@ -952,8 +952,8 @@ port 0 would have to drop to 16 / 512 to free 17 cells, one header above the
 cover only 320 cycles, 7 cycles above the longest loop. The shorter spacing
 leaves the loop 10 cycles inside the 309 that 29 headers cover, costs no cell
 and saves two flops. The figures measured by ``make test`` over 30,000
-cycles at seed 1 in ``test_ar03_paired_returns`` (plain) and
-``test_ar03_paired_returns_with_drops`` (every sixteenth write unroutable)
+cycles at seed 1 in ``test_returns_within_pair`` (plain) and
+``test_returns_within_pair_with_drops`` (every sixteenth write unroutable)
 are listed in the following table, with waits and loops as mean / maximum
 cycles.
 
@@ -961,8 +961,8 @@ cycles.
 Figure                                       Spacing 16   Spacing 4
 ============================================ ============ ============
 UpdateFC wait after a return, plain          2.6 / 19     3.0 / 7
-Partner's credit loop, plain                 291.6 / 313  293.2 / 299
-UpdateFC wait after a return, with drops     6.4 / 19     2.6 / 7
+Partner's credit loop, plain                 291.6 / 313  292.9 / 299
+UpdateFC wait after a return, with drops     6.4 / 19     2.7 / 7
 Partner's credit loop, with drops            290.5 / 311  286.9 / 298
 Posted credit stall cycles of port 0, plain  14           0
 Posted credit stall cycles, with drops       41           0
@@ -1282,7 +1282,7 @@ When the head frees also took the slot, the demand was 2 x 10 per 21.3
 cycles, 0.94, and port 0's writes of the same traffic take each bank in about
 one cycle in five ahead of the readers. The pair then fell behind its links
 by a fraction of a beat at each lost cycle, and port 0 stalled for posted
-credits (``test_ar03_paired_returns``). The head frees are therefore served
+credits (``test_returns_within_pair``). The head frees are therefore served
 on the store's last reader slot (section 2.2), which adds no storage. A third
 skid cell on ports 1 to 4 (256 flops each) removes most of the remaining
 cycles without a beat, but port 0 still stalls for a few cycles in that test,
