@@ -606,3 +606,144 @@ reformatted by Verible, follow their lines there with the same fault.
 ================
 
 No test is planned beyond those of section 3.
+
+8. Formal Proofs
+================
+
+SymbiYosys proves ordering and posted progress on small builds. Each harness
+in ``formal/`` instantiates the RTL unchanged, drives only the unit's inputs
+and constrains them by the assumptions listed below, each with the rule it
+rests on. Every proved property is also a concurrent assertion at the end of
+the RTL module it concerns, so it is checked in Verilator by every test that
+builds that module under ``make test``. ``make formal`` runs every
+``formal/*.sby``.
+
+The proofs are listed in the following table. A bounded result holds for
+every input sequence up to the depth given, counted in clock steps from the
+first reset cycle.
+
+==================== ========================= ============================== ===================
+Proof                Harness and size          Properties                     Engine and result
+==================== ========================= ============================== ===================
+``queue_order``      ``csw_queue_formal``,     Every head is listed on its    ``abc bmc3``,
+                     ``csw_queue`` with        own list, each list leaves in  bounded, depth 8,
+                     ``PORTS=2``, ``CELLS=4``, order, no request or           PASS
+                     ``BANKS=2``               completion passes an earlier
+                                               posted TLP of its source,
+                                               posted heads are never held,
+                                               an empty port lists nothing
+``posted_progress``  ``csw_egress_formal``,    A waiting posted head          ``abc pdr``,
+task ``up``          ``csw_egress`` port 0     launches in every cycle with   unbounded, PASS
+                     (256-bit stream)          launch room unless another
+                                               class does, and other classes
+                                               launch at most three times
+                                               during one wait
+``posted_progress``  ``csw_egress`` port 1     As task ``up``                 ``abc pdr``,
+task ``dn``          (128-bit stream, flush                                   unbounded, PASS
+                     logic present)
+==================== ========================= ============================== ===================
+
+8.1 Ordering
+------------
+
+The queue harness follows every TLP by its head cell, which the store gives
+to exactly one TLP from allocation to free (design specification, section
+2.6). A cell is listed from the cycle after its enqueue is taken until its
+head is dequeued. When a TLP is taken, the harness records its list and
+source and two sets of cells: the cells listed ahead of it on its own list,
+and, for a request or a completion without Relaxed Ordering, the posted
+cells listed on its port from its source. A cell leaves both sets when it is
+dequeued. A dequeued head must have both sets empty. Sources are compared by
+``stamp_src``, as the queue compares them.
+
+The assumptions of the queue harness are listed in the following table.
+
+================================================= ==================================================
+Assumption                                        Rule it rests on
+================================================= ==================================================
+Reset is low in the first cycle                   Interface specification, section 2.1
+An enqueue names port 0 or 1, class P, NP or CPL, Checked by ``a_enq_target`` and ``a_enq_not_own``
+and a source that is a port or the local writer,  in ``csw_queue``. No TLP goes back out of its
+and a posted TLP never targets its own ingress    ingress port (interface specification, section
+port                                              7).
+An enqueuer holds its request until it is taken   Valid/ready rules, ``a_enq_hold``
+A request's head cell is one of the four cells,   Design specification, section 2.6. A cell is
+is not listed, and differs from the other         freed only after its TLP has been dequeued, and
+requests' head cells                              may be reused while the descriptor RAM still
+                                                  reads its entry (design specification, section
+                                                  4.3).
+Only eligible heads are dequeued                  Design specification, section 6.1,
+                                                  ``a_deq_eligible``
+Second cell, dwords, data credits and return      The queue carries these fields without reading
+fields are zero                                   them. The shadow lists of ``csw_queue`` check
+                                                  them in simulation.
+================================================= ==================================================
+
+The check is bounded. Eight steps are one reset cycle and seven cycles of
+traffic, which is enough for TLPs to be taken into empty lists from every
+enqueuer, for TLPs to be written behind them into the descriptor RAM, and for
+heads of every class to leave. The first next head read back from the RAM is
+applied in step 7 at the earliest (found by a cover run of the same
+harness), so heads loaded from the RAM are not checked within the bound.
+Neither are posted counts that wrap past 2^11 nor cells that turn over more
+than once. Those cases rest on the concurrent assertions and the queue unit
+test (``test_queue_unit``, cases ``stamp_wrap`` and ``starved_list_recycle``).
+The unbounded form of the same harness (``abc pdr``) reached frame 8 and did
+not converge in 10 minutes, and each further step of ``abc bmc3`` took about
+five times as long as the one before, so neither is part of ``make formal``.
+A queue in which a request or completion head is eligible at once fails
+``p_posted_first`` at step 5.
+
+8.2 Posted progress
+-------------------
+
+A posted head waits while it is valid and eligible, its partner's posted
+header and data credits cover it, the link is up, no flush runs and it is
+not launched. The egress harness proves that such a head is launched at the
+latest in the fourth cycle of its wait that has launch room (the link seen
+up, the pending slot free and a TLP slot free): in every cycle with launch
+room a launch takes place, and the weighted round robin lets the other two
+classes launch at most three times (non-posted once, completions twice)
+before the posted turn. Posted heads are never held by ordering (section
+8.1), so N is four cycles with launch room.
+
+The assumptions of the egress harness are listed in the following table. The
+link entries returned with read data are left free, so the proof holds
+whatever chains the store returns.
+
+================================================= ==================================================
+Assumption                                        Rule it rests on
+================================================= ==================================================
+Reset is low in the first cycle                   Interface specification, section 2.1
+A read or head free is granted only while it is   Design specification, section 2.2
+requested, and read data returns one cycle after
+its grant
+Port 0 is never flushed                           Design specification, section 6.5
+A head holds one to 17 cells and at most 32 data  ``MAX_CELLS`` and Max_Payload_Size of 512 bytes
+credits                                           (design specification, section 6.1)
+================================================= ==================================================
+
+The number of cycles without launch room is not proved. It is set by the
+store's read grants (at most 7 cycles of wait on port 0 and 15 on ports 1 to
+4, design specification, section 2.2), the head free grant (47 cycles), the
+credit return (11 cycles, section 5) and ``tx_ready``, for which the
+interface specification gives no bound. A harness task that bounds the gap
+by 127 cycles under those waits, with ``tx_ready`` low for at most 2 cycles
+and a store model that returns each chain's last flag, did not converge in
+10 minutes of ``abc pdr`` and is not part of ``make formal``. An egress whose
+non-posted weight is two fails ``p_turns`` at step 13.
+
+The RTL assertions that repeat the proved properties are listed in the
+following table.
+
+=============================== ============== ==============================================
+Property                        Module         Assertion
+=============================== ============== ==============================================
+Head listed on its own list     ``csw_queue``  ``a_head_listed``
+List order                      ``csw_queue``  ``a_list_order``
+No pass of earlier posted TLPs  ``csw_queue``  ``a_posted_first``
+Posted heads never held         ``csw_queue``  ``a_posted_free``
+Empty port lists nothing        ``csw_queue``  ``a_port_empty_listed``
+Launch in every room cycle      ``csw_egress`` ``a_posted_room_launch``
+Three other launches at most    ``csw_egress`` ``a_posted_turns``
+=============================== ============== ==============================================

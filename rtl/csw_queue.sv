@@ -515,6 +515,63 @@ module csw_queue
       enq_seq <= enq_seq + 1;
     end
   end
+
+  // ===========================================================================
+  // Ordering properties, also proved by formal/queue_order.sby
+  // ===========================================================================
+  // The shadow lists stand for the proof's cell ownership and order matrices
+  function automatic logic shadow_is_head(input int l);
+    return shadow_q[l].size() != 0 && shadow_q[l][0] == head_desc_r[l];
+  endfunction
+
+  // A posted TLP of the head's source listed on its port and taken earlier
+  function automatic logic posted_ahead(input int l);
+    automatic logic [LIST_W-1:0] p = LIST_W'((l / NUM_CLS) * NUM_CLS + POSTED);
+    logic                        ahead;
+    ahead = 1'b0;
+    if (shadow_q[l].size() != 0) begin
+      for (int k = 0; k < shadow_q[p].size(); k++) begin
+        ahead |= src_index(shadow_q[p][k].stamp_src) == src_index(shadow_q[l][0].stamp_src) &&
+            shadow_seq[p][k] < shadow_seq[l][0];
+      end
+    end
+    return ahead;
+  endfunction
+
+  function automatic logic port_listed(input int e);
+    logic listed;
+    listed = 1'b0;
+    for (int c = 0; c < NUM_CLS; c++) begin
+      listed |= shadow_q[e*NUM_CLS+c].size() != 0;
+    end
+    return listed;
+  endfunction
+
+  for (genvar l = 0; l < NL; l++) begin : g_order_chk
+    a_head_listed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid_r[l] |-> shadow_is_head(l));
+    a_list_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) deq[l] |-> shadow_is_head(l));
+
+    // A completion with Relaxed Ordering may pass
+    if (l % NUM_CLS == int'(CLS_NP)) begin : g_np
+      a_posted_first :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) deq[l] |-> !posted_ahead(l));
+    end else if (l % NUM_CLS == int'(CLS_CPL)) begin : g_cpl
+      // verilog_format: off
+      a_posted_first : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        deq[l] && !head_desc_r[l].ro |-> !posted_ahead(l));
+      // verilog_format: on
+    end
+  end
+
+  for (genvar e = 0; e < PORTS; e++) begin : g_free_chk
+    a_posted_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_head_eligible[e][POSTED] == o_head_valid[e][POSTED]);
+    a_port_empty_listed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_port_empty[e] |-> !port_listed(e));
+  end
 `endif
 
 endmodule

@@ -1,0 +1,27 @@
+# =============================================================================
+# posted_progress.sby : posted launch turns at port 0 and port 1
+# =============================================================================
+
+[tasks]
+up
+dn
+
+[options]
+mode prove
+timeout 600
+
+[engines]
+abc pdr
+
+[script]
+up: read_slang -DSYNTHESIS --top csw_egress_formal -G PORT_ID=0 -G BEAT_DW=8 csw_pkg.sv csw_egress_launch.sv csw_egress_reader.sv csw_egress_slots.sv csw_egress.sv csw_egress_formal.sv
+dn: read_slang -DSYNTHESIS --top csw_egress_formal -G PORT_ID=1 -G BEAT_DW=4 csw_pkg.sv csw_egress_launch.sv csw_egress_reader.sv csw_egress_slots.sv csw_egress.sv csw_egress_formal.sv
+prep -top csw_egress_formal
+
+[files]
+rtl/csw_pkg.sv
+rtl/csw_egress_launch.sv
+rtl/csw_egress_reader.sv
+rtl/csw_egress_slots.sv
+rtl/csw_egress.sv
+formal/csw_egress_formal.sv
