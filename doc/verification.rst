@@ -626,7 +626,7 @@ first reset cycle.
 Proof                Harness and size          Properties                     Engine and result
 ==================== ========================= ============================== ===================
 ``queue_order``      ``csw_queue_formal``,     Every head is listed on its    ``abc bmc3``,
-                     ``csw_queue`` with        own list, each list leaves in  bounded, depth 8,
+                     ``csw_queue`` with        own list, each list leaves in  bounded, depth 9,
                      ``PORTS=2``, ``CELLS=4``, order, no request or           PASS
                      ``BANKS=2``               completion passes an earlier
                                                posted TLP of its source,
@@ -679,18 +679,22 @@ fields are zero                                   them. The shadow lists of ``cs
                                                   them in simulation.
 ================================================= ==================================================
 
-The check is bounded. Eight steps are one reset cycle and seven cycles of
+The check is bounded. Nine steps are one reset cycle and eight cycles of
 traffic, which is enough for TLPs to be taken into empty lists from every
 enqueuer, for TLPs to be written behind them into the descriptor RAM, and for
-heads of every class to leave. The first next head read back from the RAM is
-applied in step 7 at the earliest (found by a cover run of the same
-harness), so heads loaded from the RAM are not checked within the bound.
-Neither are posted counts that wrap past 2^11 nor cells that turn over more
-than once. Those cases rest on the concurrent assertions and the queue unit
-test (``test_queue_unit``, cases ``stamp_wrap`` and ``starved_list_recycle``).
+a next head read back from the RAM to be loaded and dequeued (step 8 at the
+earliest, found by a cover run of the same harness). A request or completion
+loaded from the RAM is eligible one cycle later and leaves outside the
+bound, so ``p_posted_first`` is checked within the bound only on heads
+loaded by an enqueue. Posted counts that wrap past 2^11 and cells that turn
+over more than once are also outside it. Those cases rest on the concurrent
+assertions and the queue unit test (``test_queue_unit``, cases
+``stamp_wrap`` and ``starved_list_recycle``).
 The unbounded form of the same harness (``abc pdr``) reached frame 8 and did
-not converge in 10 minutes, and each further step of ``abc bmc3`` took about
-five times as long as the one before, so neither is part of ``make formal``.
+not converge in 10 minutes, and each further step of ``abc bmc3`` took five
+to ten times as long as the one before (about three minutes for the ninth on
+a loaded machine), so neither an unbounded nor a deeper check is part of
+``make formal``.
 A queue in which a request or completion head is eligible at once fails
 ``p_posted_first`` at step 5.
 

@@ -4,7 +4,7 @@
 
 [options]
 mode bmc
-depth 8
+depth 9
 timeout 600
 
 [engines]
