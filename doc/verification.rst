@@ -643,6 +643,11 @@ task ``dn``          (128-bit stream, flush                                   un
                      logic present)
 ==================== ========================= ============================== ===================
 
+The results were obtained by running ``sby`` on each file from the
+repository root, where the paths of its ``[files]`` section start. On a
+machine shared with other jobs, ``queue_order`` took 5 minutes and each ``posted_progress`` task a few
+seconds.
+
 8.1 Ordering
 ------------
 
