@@ -520,11 +520,19 @@ module csw_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'($countones(
       owned_sh
   )) + 32'(o_free_count) == CELLS);
+
+  // The allocator keeps its own shadow of owned cells, and every owned cell
+  // has been written
+  a_shadow_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    owned_sh == u_free.owned_sh && written_sh == owned_sh);
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_wr_gnt & ~i_wr_req) == '0 && (o_rd_gnt & ~i_rd_req) == '0 && (o_head_gnt & ~i_head_free) == '0);
   a_last_one_grant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_head_gnt, disc_rd_gnt}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      {o_head_gnt, disc_rd_gnt}
+  ) <= 1);
   a_bank_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_free_bad == '0);
 
@@ -535,13 +543,25 @@ module csw_store
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     a_slot_write_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slot_bank_gnt[s]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(slot_bank_gnt[s]) <= 1);
   end
 
   for (genvar w = 0; w < NW; w++) begin : g_writer_check
     a_pop_head :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_req[w] && i_wr_pop[w] |-> o_pre_valid[w] && i_wr_cell[w] == o_pre_cell[w][0]);
+      !(i_wr_req[w] && i_wr_pop[w]) || (o_pre_valid[w] && i_wr_cell[w] == o_pre_cell[w][0]));
+  end
+
+  for (genvar r = 0; r < PORTS; r++) begin : g_reader_check
+    a_rd_op_legal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_rd_req[r] || i_rd_op[r] inside {RD_READ, RD_READ_FREE, RD_FREE});
+  end
+
+  // Sequences run in simulation only, because Yosys proves one-expression
+  // properties alone. The formal harness assumes the holds as input rules.
+`ifndef FORMAL
+  for (genvar w = 0; w < NW; w++) begin : g_writer_hold
     a_write_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_req[w] && !o_wr_gnt[w] |=> i_wr_req[w]
@@ -552,7 +572,7 @@ module csw_store
     ));
   end
 
-  for (genvar r = 0; r < PORTS; r++) begin : g_reader_check
+  for (genvar r = 0; r < PORTS; r++) begin : g_reader_seq
     a_read_latency :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_gnt[r] && i_rd_op[r] != RD_FREE |-> ##RD_LAT o_rd_valid[r]);
@@ -560,15 +580,13 @@ module csw_store
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid[r] |-> $past(
         o_rd_gnt[r] && i_rd_op[r] != RD_FREE, RD_LAT
     ));
-    a_rd_op_legal :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_req[r] |-> i_rd_op[r] inside {RD_READ, RD_READ_FREE, RD_FREE});
     a_head_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_head_free[r] && !o_head_gnt[r] |=> i_head_free[r] && $stable(
         i_head_cell[r]
     ));
   end
+`endif
 `endif
 
 endmodule

@@ -56,7 +56,7 @@ module csw_store_arb #(
   // ===========================================================================
 `ifndef SYNTHESIS
   a_sel_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> i_req[o_sel]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid || i_req[o_sel]);
   a_mask_thermometer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (mask_r & (mask_r << 1)) == (mask_r << 1) || mask_r == '0);

@@ -165,31 +165,31 @@ module csw_store_bank
   // ===========================================================================
 `ifndef SYNTHESIS
   a_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({o_wr_gnt, o_rd_gnt}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones({o_wr_gnt, o_rd_gnt}) <= 1);
   a_no_idle_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    writer_any || reader_any |-> ram_ce || o_free_valid);
+    !(writer_any || reader_any) || ram_ce || o_free_valid);
   a_reader_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    reader_owed_r && reader_any |-> |o_rd_gnt);
+    !(reader_owed_r && reader_any) || (|o_rd_gnt));
   a_writer_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    writer_owed_r && writer_any |-> |o_wr_gnt);
+    !(writer_owed_r && writer_any) || (|o_wr_gnt));
   a_writer_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    writer_any && !reader_owed_r && !i_rd_first |-> |o_wr_gnt);
+    !(writer_any && !reader_owed_r && !i_rd_first) || (|o_wr_gnt));
   a_first_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_first |-> i_rd_req[0] && o_rd_gnt[0]);
+    !i_rd_first || (i_rd_req[0] && o_rd_gnt[0]));
   a_first_not_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rd_first |-> !reader_owed_r && !writer_owed_r);
+    !i_rd_first || (!reader_owed_r && !writer_owed_r));
   a_owed_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(reader_owed_r && writer_owed_r));
   a_free_no_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> !ram_we);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_free_valid || !ram_we);
   a_owe_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_owe |-> |o_wr_gnt);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rd_owe || (|o_wr_gnt));
 `endif
 
 endmodule

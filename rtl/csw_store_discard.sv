@@ -162,24 +162,28 @@ module csw_store_discard
 `ifndef SYNTHESIS
   a_cells_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept |-> take_cells != '0 && take_cells <= CELL_CNT_W'(MAX_CELLS));
+    !accept || (take_cells != '0 && take_cells <= CELL_CNT_W'(MAX_CELLS)));
   a_return_awaited :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> wait_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_rd_valid || wait_r);
   a_one_walk_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_go |-> !wait_r || link_back);
-  a_read_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req && i_rd_gnt && o_rd_op == RD_READ_FREE |-> ##RD_LAT i_rd_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !walk_go || !wait_r || link_back);
   a_queue_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     32'(count_r) - 32'(free_take) + 32'(link_back) <= QUEUE_DEPTH);
   a_link_register_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_back |-> !walk_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !link_back || !walk_valid_r);
   a_link_named :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_back |-> left_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !link_back || left_r != '0);
   a_walk_read_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req && !walk_go |-> o_rd_op == RD_FREE);
+    !(o_rd_req && !walk_go) || o_rd_op == RD_FREE);
+
+  // Sequences run in simulation only, because Yosys proves one-expression
+  // properties alone. The formal harness assumes the source hold.
+`ifndef FORMAL
+  a_read_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req && i_rd_gnt && o_rd_op == RD_READ_FREE |-> ##RD_LAT i_rd_valid);
   for (genvar s = 0; s < SOURCES; s++) begin : g_source_check
     a_source_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -192,6 +196,7 @@ module csw_store_discard
         i_disc_cells[s]
     ));
   end
+`endif
 `endif
 
 endmodule

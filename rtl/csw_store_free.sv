@@ -533,25 +533,25 @@ module csw_store_free
   if (PRELOAD) begin : g_backed
     a_alloc_backed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_count_r >= COUNT_W'(HELD) && !(&o_pre_valid) |-> list_rows != '0);
+      free_count_r < COUNT_W'(HELD) || (&o_pre_valid) || list_rows != '0);
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_check
     a_load_empty :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_pending_r[b] |-> out_mask_r[b] == '0);
+      !rd_pending_r[b] || out_mask_r[b] == '0);
     a_list_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(words_r[b]) <= LIST_WORDS && !(ram_write[b] && ram_read[b]));
     a_take_valid :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) take[b] |-> head_valid[b]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !take[b] || head_valid[b]);
   end
 
   for (genvar w = 0; w < WRITERS; w++) begin : g_writer_check
     a_pop_filled :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[w] |-> held_r[w][0]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pop[w] || held_r[w][0]);
     a_pop_requested :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop[w] |-> i_pop_req[w]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pop[w] || i_pop_req[w]);
     a_held_packed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((held_r[w] & (held_r[w] + 1'b1)) == '0)
