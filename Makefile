@@ -44,7 +44,7 @@ ELAB_TARGETS   := $(addprefix elab-,$(BUILDS))
 .PHONY: help lint lint-regs lint-format test test-minimum elab model mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 help:
-	@echo "targets: lint test test-minimum elab model mutants size synth clean"
+	@echo "targets: lint test test-minimum elab formal model mutants size synth clean"
 	@echo "test options: BUILD=\"-GHOTPLUG_EN=0 -GINTX_EN=0\" TESTS=<name>[,<name>] SEED=<n>"
 
 # =============================================================================
@@ -154,6 +154,19 @@ $(SYNTH_TARGETS): synth-%: size-%
 	  $(SYNTH_DIR)/$*/reports/asap7/$(TOP)/base/synth_stat.txt
 	@sed -n 's/^worst slack max /synth $*: worst setup slack at WC after floorplan /p' \
 	  $(SYNTH_DIR)/$*/reports/asap7/$(TOP)/base/2_floorplan_final.rpt
+
+# =============================================================================
+# Formal
+# =============================================================================
+
+# Every formal/*.sby runs once in build/formal, FORMAL_JOBS at a time, and
+# anything but PASS fails
+FORMAL_JOBS    ?= $(or $(CSW_JOBS),$(shell nproc))
+
+.PHONY: formal
+
+formal:
+	FORMAL_JOBS=$(FORMAL_JOBS) bash formal/run.sh
 
 # =============================================================================
 # Ordering models, outside CI
