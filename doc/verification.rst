@@ -602,7 +602,142 @@ rows left the table. No draw has replaced them yet. The rows whose lines
 moved into the new submodules of the ingress, egress and queue, or were
 reformatted by Verible, follow their lines there with the same fault.
 
-7. Planned Tests
+8. Formal Proofs
+================
+
+``make formal`` runs every ``formal/*.sby`` file with SymbiYosys in
+``build/formal``, one run per file and up to ``FORMAL_JOBS`` runs at once
+(``CSW_JOBS`` when it is set, otherwise the number of cores). It prints one
+line per proof with its mode, engine, depth, result and wall-clock seconds.
+Any result other than PASS fails the target, and so do a missing ``sby``, a
+run that leaves no status file and a file without a ``timeout`` option. Every
+proof has a timeout of 600 seconds.
+
+The proofs are listed in the following table. The figures were measured by
+``make formal`` with ``FORMAL_JOBS=2``.
+
+=========== ============================ ========= ============ ============ ========= ====== ========
+Proof       Property                     Module    Size         Engine       Depth     Result Time (s)
+=========== ============================ ========= ============ ============ ========= ====== ========
+store       Cell conservation and        csw_store 2 ports,     abc pdr      unbounded PASS   349
+            exclusive ownership                    4 cells,
+                                                   2 banks
+store_cover Reach of the store harness   csw_store 2 ports,     smtbmc yices 16        PASS   16
+                                                   4 cells,
+                                                   2 banks
+=========== ============================ ========= ============ ============ ========= ====== ========
+
+8.1 Store Cell Conservation
+---------------------------
+
+The harness ``csw_store_formal`` instantiates ``csw_store`` unchanged with
+two ports, four cells and two banks. This gives three writers (ingress 0,
+ingress 1 and the local writer), two readers and three discard sources. The
+harness keeps the chains outside the store as sets of cells: the open chain
+of each writer, the cells queued to each egress, each discard request not yet
+taken, and the cells taken by the discard engine. In any cycle a writer may
+append, rewrite the head of its open chain, or hand the chain over whole. A
+hand-over queues the chain to one egress, drops it, or queues the head and
+drops the rest, as the ingress does for a UR completion written in place. An
+egress reads and frees the cells queued to it in any order.
+
+Yosys proves immediate assertions and clocked assertions of one expression
+only. The harness reads the store's RTL with ``SYNTHESIS`` undefined and
+``FORMAL`` defined, so the one-expression assertions at the end of each store
+module are proved as written, and they are the same assertions that run in
+Verilator under ``make test``. A same-cycle implication is written as
+``!a || b`` for this reason. Sequences that span cycles (request holds, read
+latency) stay in simulation under ``ifndef FORMAL``, and the harness assumes
+the holds as input rules. The RAM wrapper is compiled inside the harness as
+for synthesis, because its X checks are sequences.
+
+The harness constrains the store's inputs by the rules in the following
+table and by nothing else.
+
+================================================== ==========================================
+Rule                                               Source
+================================================== ==========================================
+An append writes ``pre_cell[0]`` while             Design specification, section 2.1
+``o_pre_valid`` is high, with the link
+``{pre_cell[1], pre_cell[2]}``
+A rewrite names the head of its writer's own chain Design specification, section 2.1
+A write request is held unchanged until granted    Design specification, section 2.1
+A reader names only cells queued to it, and frees  Design specification, section 2.1
+each cell once
+A head free names a cell queued to its egress and  Design specification, section 2.1
+is held until granted
+A discard request names the first two cells and    Design specification, section 2.5
+the count of a whole dropped chain, and is held
+until taken
+Reset is asserted in the first cycle, and no       Interface specification, section 5.1
+request is made during reset
+================================================== ==========================================
+
+The proof covers every one-expression assertion of ``csw_store``,
+``csw_store_free``, ``csw_store_bank``, ``csw_store_discard`` and
+``csw_store_arb``. The conservation properties among them, and those of the
+harness, are listed in the following table. The harness properties relate the
+store's owned cells to the chains outside it, so they cannot be written in
+the RTL. In simulation the store unit testbench's model and the top-level
+scoreboards check the same outcome.
+
+======================= =============== ==================================================
+Property                Module          Statement
+======================= =============== ==================================================
+``a_conserve``          csw_store_free  Every cell is found exactly once: in one place of
+                                        a free list, in one writer's preallocation, or
+                                        owned
+``a_shadow``            csw_store_free  The places agree with the shadow of free and held
+                                        cells
+``a_push_free``,        csw_store_free  Allocation takes only free cells, a pop only held
+``a_pop_held``,                         cells and a free only owned cells
+``a_free_owned`` 
+``a_count``,            csw_store_free, The free count equals the number of cells not
+``a_conserve_count``    csw_store       owned
+``a_pop_unowned``,      csw_store       A pop takes an unowned cell, and a rewrite and a
+``a_rewrite_owned``,                    free take an owned cell
+``a_free_owned`` 
+``a_shadow_agree``      csw_store       The owned shadows of the store and the allocator
+                                        agree, and every owned cell has been written
+``a_reuse_after_read``  csw_store       A freed cell is not written while its read data
+                                        is on its way out
+``f_chain_once``        harness         Every cell is in at most one chain
+``f_owned_chained``     harness         The owned cells are exactly the cells of the chains
+``f_engine_count``      harness         The cells the discard engine has still to free
+                                        equal the cells it has taken
+``f_engine_named``      harness         Every cell the discard engine names was taken by
+                                        it, and no cell is named twice
+``f_engine_frees_gone`` harness         The discard engine frees only cells it has taken
+======================= =============== ==================================================
+
+Together they state that every cell is free, held by exactly one writer, or in
+exactly one chain (open, queued or being read, or being discarded), so no cell
+is lost or duplicated. Two helper invariants (``f_build``, ``f_drop``) tie
+each open chain and each discard request to its count and first two cells,
+and are proved with the rest. ``abc pdr`` proves all of them without a bound.
+The k-induction of ``smtbmc`` did not close within 12 steps without further
+helper invariants and is not used.
+
+``store_cover`` runs the same harness in cover mode to show that the rules
+leave the interesting cases reachable: a split hand-over, a head free, a read
+that frees, two cells in the discard engine and every cell taken by it, all
+within 16 cycles. Two faults put into a scratch copy of the RTL were found by
+a bounded run of the harness: a discard engine that forgets the second cell of
+a chain (``f_engine_count``, at cycle 9) and a bank that frees on plain reads
+(``a_bank_free``, at cycle 7).
+
+At four cells the proof has limits. A store too small to fill every writer
+serves only the lowest writer that is short (design specification, section
+2.4), so only writer 0 ever holds three cells and appends. A chain then has at
+most two cells and at most two cells are owned at once, the list RAM is never
+written, the discard engine never reads a link, and a slot has no pair
+members with two ports. These paths are checked by the store's assertions in
+simulation at 64 and 1,024 cells. The harness hands a chain over only in a
+cycle without a write request from its writer, and does not flush chains
+queued to an egress through the discard engine, because ``csw_err`` does not
+use its discard source.
+
+9. Planned Tests
 ================
 
 No test is planned beyond those of section 3.
