@@ -427,12 +427,24 @@ module csw_store_formal
 
   // Reach of the environment. At four cells only writer 0 fills its three
   // cells, because the allocator serves the lowest short writer alone.
-  logic split_taken;
+  logic             split_taken;
+  logic             reuse;
+  logic [CELLS-1:0] freed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freed_r <= '0;
+    end else begin
+      freed_r <= freed_r | u_store.freed_now;
+    end
+  end
 
   always_comb begin
     split_taken = 1'b0;
+    reuse       = 1'b0;
     for (int w = 0; w < NW; w++) begin
       split_taken = split_taken || (i_hand[w] && i_hand_op[w] == HAND_SPLIT);
+      reuse       = reuse || (wr_gnt[w] && i_wr_pop[w] && freed_r[id(i_wr_cell[w])]);
     end
   end
 
@@ -445,10 +457,15 @@ module csw_store_formal
     rd_gnt[PORTS-1] && i_rd_op[PORTS-1] == RD_READ_FREE);
   c_engine_two :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) engine_left == 2);
+  c_reuse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) reuse);
+
+  c_engine_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) engine_free);
 
   for (genvar c = 0; c < CELLS; c++) begin : g_cover_cell
-    c_gone :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) gone_r[c]);
+    c_chained :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) chained[c]);
   end
 
   if (CELLS >= 8) begin : g_cover_writer
@@ -458,10 +475,6 @@ module csw_store_formal
     end
     c_engine_walk :
     cover property (@(posedge i_clk) disable iff (!i_rst_n) u_store.u_discard.wait_r);
-    c_list_write :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) u_store.u_free.ram_write != '0);
-    c_list_read :
-    cover property (@(posedge i_clk) disable iff (!i_rst_n) u_store.u_free.rd_pending_r != '0);
   end
 
 endmodule

@@ -1,0 +1,25 @@
+# =============================================================================
+# store8_cover.sby : reach of the store harness at eight cells
+# =============================================================================
+
+[options]
+mode cover
+depth 14
+timeout 600
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -U SYNTHESIS -D FORMAL --top csw_store_formal -G CELLS=8 csw_pkg.sv csw_store_arb.sv csw_store_bank.sv csw_store_free.sv csw_store_discard.sv csw_store.sv csw_store_formal.sv
+prep -top csw_store_formal
+
+[files]
+../rtl/csw_pkg.sv
+../rtl/csw_ram_sp.sv
+../rtl/csw_store_arb.sv
+../rtl/csw_store_bank.sv
+../rtl/csw_store_free.sv
+../rtl/csw_store_discard.sv
+../rtl/csw_store.sv
+csw_store_formal.sv
