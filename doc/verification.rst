@@ -614,24 +614,31 @@ run that leaves no status file and a file without a ``timeout`` option. Every
 proof has a timeout of 600 seconds.
 
 The proofs are listed in the following table. The figures were measured by
-``make formal`` with ``FORMAL_JOBS=2``.
+``make formal`` with ``FORMAL_JOBS=2``, which took 5 minutes 31 seconds in
+all.
 
-=========== ============================ ========= ============ ============ ========= ====== ========
-Proof       Property                     Module    Size         Engine       Depth     Result Time (s)
-=========== ============================ ========= ============ ============ ========= ====== ========
-store       Cell conservation and        csw_store 2 ports,     abc pdr      unbounded PASS   349
-            exclusive ownership                    4 cells,
-                                                   2 banks
-store_cover Reach of the store harness   csw_store 2 ports,     smtbmc yices 16        PASS   16
-                                                   4 cells,
-                                                   2 banks
-=========== ============================ ========= ============ ============ ========= ====== ========
+============ ============================ ========= ============ ============ ========= ====== ========
+Proof        Property                     Module    Size         Engine       Depth     Result Time (s)
+============ ============================ ========= ============ ============ ========= ====== ========
+store        Cell conservation and        csw_store 2 ports,     abc pdr      unbounded PASS   332
+             exclusive ownership                    4 cells,
+                                                    2 banks
+store_cover  Reach of the store harness   csw_store 2 ports,     smtbmc yices 16        PASS   18
+                                                    4 cells,
+                                                    2 banks
+store8       Cell conservation and        csw_store 2 ports,     abc bmc3     14        PASS   206
+             exclusive ownership                    8 cells,
+                                                    2 banks
+store8_cover Reach of the store harness   csw_store 2 ports,     smtbmc yices 14        PASS   39
+                                                    8 cells,
+                                                    2 banks
+============ ============================ ========= ============ ============ ========= ====== ========
 
 8.1 Store Cell Conservation
 ---------------------------
 
 The harness ``csw_store_formal`` instantiates ``csw_store`` unchanged with
-two ports, four cells and two banks. This gives three writers (ingress 0,
+two ports, four cells and two banks (eight cells in ``store8``). This gives three writers (ingress 0,
 ingress 1 and the local writer), two readers and three discard sources. The
 harness keeps the chains outside the store as sets of cells: the open chain
 of each writer, the cells queued to each egress, each discard request not yet
@@ -719,23 +726,34 @@ The k-induction of ``smtbmc`` did not close within 12 steps without further
 helper invariants and is not used.
 
 ``store_cover`` runs the same harness in cover mode to show that the rules
-leave the interesting cases reachable: a split hand-over, a head free, a read
-that frees, two cells in the discard engine and every cell taken by it, all
-within 16 cycles. Two faults put into a scratch copy of the RTL were found by
-a bounded run of the harness: a discard engine that forgets the second cell of
-a chain (``f_engine_count``, at cycle 9) and a bank that frees on plain reads
-(``a_bank_free``, at cycle 7).
+leave the interesting cases reachable. Within 16 cycles of reset every cell
+is written into a chain, a chain is split, a head free and a read that frees
+are granted, the discard engine holds two cells and frees one, and a freed
+cell is written again. Two faults put into a scratch copy of the RTL were
+found by a bounded run of the harness: a discard engine that forgets the
+second cell of a chain (``f_engine_count``, at cycle 9) and a bank that frees
+on plain reads (``a_bank_free``, at cycle 7).
 
 At four cells the proof has limits. A store too small to fill every writer
 serves only the lowest writer that is short (design specification, section
 2.4), so only writer 0 ever holds three cells and appends. A chain then has at
 most two cells and at most two cells are owned at once, the list RAM is never
-written, the discard engine never reads a link, and a slot has no pair
-members with two ports. These paths are checked by the store's assertions in
-simulation at 64 and 1,024 cells. The harness hands a chain over only in a
-cycle without a write request from its writer, and does not flush chains
-queued to an egress through the discard engine, because ``csw_err`` does not
-use its discard source.
+written, and the discard engine never reads a link. ``store8`` therefore
+checks the same properties at eight cells, bounded at 14 cycles because
+``abc pdr`` did not converge there in 18 minutes. ``store8_cover`` shows what
+that depth reaches: ingress 1 appends a chain of two cells by cycle 10, the
+discard engine walks a link by cycle 11, every cell is written into a chain
+by cycle 12 and a freed cell is written again by cycle 13. So every step of a
+cell's life (allocation, append, hand-over, read or walk, free and
+reallocation) and the meeting of two writers lie within the bound. A cover
+run at eight cells did not reach a write of a bank's list RAM within 16
+cycles, so neither proof covers the list RAM. It and the pair members of a
+slot, which need three ports, are checked by the store's assertions in
+simulation at 64 and 1,024 cells.
+
+The harness hands a chain over only in a cycle without a write request from
+its writer, and does not flush chains queued to an egress through the
+discard engine, because ``csw_err`` does not use its discard source.
 
 9. Planned Tests
 ================
