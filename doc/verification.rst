@@ -614,22 +614,23 @@ run that leaves no status file and a file without a ``timeout`` option. Every
 proof has a timeout of 600 seconds.
 
 The proofs are listed in the following table. The figures were measured by
-``make formal`` with ``FORMAL_JOBS=2``, which took 5 minutes 31 seconds in
-all.
+``make formal`` with ``FORMAL_JOBS=2``, which took 3 minutes 38 seconds in
+all. The time of ``abc pdr`` varies from run to run, and ``store`` took up
+to 349 seconds in earlier runs on a loaded machine.
 
 ============ ============================ ========= ============ ============ ========= ====== ========
 Proof        Property                     Module    Size         Engine       Depth     Result Time (s)
 ============ ============================ ========= ============ ============ ========= ====== ========
-store        Cell conservation and        csw_store 2 ports,     abc pdr      unbounded PASS   332
+store        Cell conservation and        csw_store 2 ports,     abc pdr      unbounded PASS   217
              exclusive ownership                    4 cells,
                                                     2 banks
-store_cover  Reach of the store harness   csw_store 2 ports,     smtbmc yices 16        PASS   18
+store_cover  Reach of the store harness   csw_store 2 ports,     smtbmc yices 16        PASS   15
                                                     4 cells,
                                                     2 banks
-store8       Cell conservation and        csw_store 2 ports,     abc bmc3     14        PASS   206
+store8       Cell conservation and        csw_store 2 ports,     abc bmc3     14        PASS   121
              exclusive ownership                    8 cells,
                                                     2 banks
-store8_cover Reach of the store harness   csw_store 2 ports,     smtbmc yices 14        PASS   39
+store8_cover Reach of the store harness   csw_store 2 ports,     smtbmc yices 14        PASS   21
                                                     8 cells,
                                                     2 banks
 ============ ============================ ========= ============ ============ ========= ====== ========

@@ -394,8 +394,9 @@ module csw_store_formal
             !build_r[w][id(build_second_r[w])] || build_second_r[w] == build_head_r[w];
       end
       if (disc_valid_r[w]) begin
-        drop_bad = drop_bad || 32'($countones(dropped_r[w])) != 32'(disc_cells_r[w]) || disc_cells_r
-            [w] == '0 || 32'(disc_cell0_r[w]) >= CELLS || !dropped_r[w][id(disc_cell0_r[w])];
+        drop_bad = drop_bad || 32'($countones(dropped_r[w])) != 32'(disc_cells_r[w]);
+        drop_bad = drop_bad || disc_cells_r[w] == '0 || 32'(disc_cell0_r[w]) >= CELLS;
+        drop_bad = drop_bad || !dropped_r[w][id(disc_cell0_r[w])];
         if (disc_cells_r[w] >= CELL_CNT_W'(2)) begin
           drop_bad = drop_bad || 32'(disc_cell1_r[w]) >= CELLS ||
               !dropped_r[w][id(disc_cell1_r[w])] || disc_cell1_r[w] == disc_cell0_r[w];
