@@ -616,7 +616,7 @@ proof has a timeout of 600 seconds.
 The proofs are listed in the following table. The figures were measured by
 ``make formal`` with ``FORMAL_JOBS=2``, which took 3 minutes 38 seconds in
 all. The time of ``abc pdr`` varies from run to run, and ``store`` took up
-to 349 seconds in earlier runs on a loaded machine.
+to 349 seconds in earlier runs.
 
 ============ ============================ ========= ============ ============ ========= ====== ========
 Proof        Property                     Module    Size         Engine       Depth     Result Time (s)
