@@ -639,9 +639,9 @@ store8_cover Reach of the store harness   csw_store 2 ports,     smtbmc yices 14
 ---------------------------
 
 The harness ``csw_store_formal`` instantiates ``csw_store`` unchanged with
-two ports, four cells and two banks (eight cells in ``store8``). This gives three writers (ingress 0,
-ingress 1 and the local writer), two readers and three discard sources. The
-harness keeps the chains outside the store as sets of cells: the open chain
+two ports, four cells and two banks (eight cells in ``store8``). This gives
+three writers (ingress 0, ingress 1 and the local writer), two readers and
+three discard sources. The harness keeps the chains outside the store as sets of cells: the open chain
 of each writer, the cells queued to each egress, each discard request not yet
 taken, and the cells taken by the discard engine. In any cycle a writer may
 append, rewrite the head of its open chain, or hand the chain over whole. A
@@ -699,12 +699,12 @@ Property                Module          Statement
                                         cells
 ``a_push_free``,        csw_store_free  Allocation takes only free cells, a pop only held
 ``a_pop_held``,                         cells and a free only owned cells
-``a_free_owned`` 
+``a_free_owned``
 ``a_count``,            csw_store_free, The free count equals the number of cells not
 ``a_conserve_count``    csw_store       owned
 ``a_pop_unowned``,      csw_store       A pop takes an unowned cell, and a rewrite and a
 ``a_rewrite_owned``,                    free take an owned cell
-``a_free_owned`` 
+``a_free_owned``
 ``a_shadow_agree``      csw_store       The owned shadows of the store and the allocator
                                         agree, and every owned cell has been written
 ``a_reuse_after_read``  csw_store       A freed cell is not written while its read data
