@@ -689,154 +689,189 @@ rows left the table. No draw has replaced them yet. The rows whose lines
 moved into the new submodules of the ingress, egress and queue, or were
 reformatted by Verible, follow their lines there with the same fault.
 
-7. Gate-Level Checks
-====================
-
-The synthesized netlist of the default build is simulated in Icarus Verilog
-13 by two targets that run outside CI. ``make gate-netlist`` runs only the
-Yosys step of the OpenROAD flow with ``syn/config.mk`` and writes the netlist
-to ``build/gate/flow``, and ``make gate-reset`` and ``make gate-test`` rebuild
-it when a source is newer. The standard cells are the platform's own Verilog
-models (the RVT files of its ``verilog/stdcell`` folder, with ``empty.v`` for
-tap and filler cells), used where the platform installs them. The flop
-models of ``dff.v`` are not used, because they repeat those of the SEQ file
-without their handling of unknown values. Nothing is initialized, so every
-flop and every macro word starts as X.
-
-7.1 Macro models
-----------------
-
-The netlist instantiates the fakeram macros ``fakeram7_256x256`` and
-``fakeram7_256x32``, which are simulated by the models of
-``dv/gate/fakeram7_models.v``. They have the pins of the platform's LEF and
-Liberty views and the read timing of the behavioural model in
-``csw_ram_sp``. Their behaviour at a clock edge is listed in the following
-table.
-
-=============================== ==================== ===================
-Inputs at the edge              ``rd_out`` after     Memory
-=============================== ==================== ===================
-``ce_in`` low                   X                    kept
-``ce_in`` high, ``we_in`` low   Word at ``addr_in``  kept
-``ce_in`` high, ``we_in`` high  X                    word written
-``ce_in``, ``we_in`` or         X                    every word X
-``addr_in`` unknown
-=============================== ==================== ===================
-
-7.2 Reset check
----------------
-
-``make gate-reset`` drives every input to its idle value from time 0: links
-down, no stream offered, no credit report or acknowledge, and each slot
-occupied with its latch closed (``presence`` high, the other slot inputs
-low). ``i_rst_n`` is held low for 8 clock edges and raised half a cycle after
-the eighth, and the core then runs for 2,000 cycles. The control outputs are
-all outputs of ``csw_top`` except ``tx_data`` and ``tx_dwen``, which have
-meaning only while ``tx_valid`` is high. They include the credit limits,
-because the interface specification (section 4.1) defines them while
-``link_up`` is low. The list is read from the port list of ``csw_top``, so a
-new output is checked too. The check fails, naming each output, when a
-control output is unknown in any cycle from the release on, or when
-``link_enable``, ``rx_ready``, ``tx_valid``, ``updfc_req`` or ``hot_reset`` is
-not low after a reset edge (interface specification, section 5.1). The
-number of unknown control outputs after each reset edge is logged.
-
-7.3 Gate-level test
--------------------
-
-``make gate-test`` runs ``test_posted_raw_back_to_back`` of ``test_posted`` on
-the netlist with the project's environment, switch model and scoreboards. It
-configures the switch with raw configuration requests and then sends 600
-random posted writes from every port to every other port, at one beat per
-cycle, so every port receives and transmits TLPs. It was chosen because it
-does so in about 15,000 cycles, which Icarus runs on the netlist in 10 to 16
-minutes. ``SEED`` sets its seed, 1 by default. Because cocotb seeds each test
-from its module and name as well, the traffic differs from that of the
-Verilator run with the same seed. Two things differ from the Verilator run,
-both in ``dv/gate/gate_posted.py``. Every input is driven to its idle value at
-time 0, because Icarus leaves an undriven input at Z. The clock is held high
-from time 0, because the environment's clock starts high and its first edge
-would otherwise be the step from X at time 0, before any flop has seen reset.
-A monitor also fails the test when, after reset, a control output other than
-``tx_sop``, ``tx_eop`` and ``tx_dwen`` is unknown in any cycle, or when those
-three or an enabled dword of ``tx_data`` is unknown while ``tx_valid`` is
-high.
-
-7.4 Results
------------
-
-The netlist of the default build has 116,364 standard cells, of which 16,847
-are flops, and 20 macros (four ``fakeram7_256x256`` and sixteen
-``fakeram7_256x32``). Icarus builds it in 10 to 30 seconds and runs 16 to 28
-cycles per second. The results are listed in the following table, with wall
-times measured on a shared machine of 8 cores.
-
-==================== ========================================== ======= ========== ======
-Target               Run                                        Cycles  Wall time  Result
-==================== ========================================== ======= ========== ======
-``make gate-reset``  76 control outputs, 8 reset edges and      2,008   1.5-3 min  fail
-                     2,000 cycles
-``make gate-test``   ``test_posted_raw_back_to_back``, seed 1,  15,148  12-16 min  pass
-                     649 TLPs checked by the scoreboards
-==================== ========================================== ======= ========== ======
-
-Every control output is known from the first reset edge on and obeys the
-reset values of the interface specification, section 5.1. After the release,
-``tx_eop`` of every port is unknown in every cycle, from the first edge that
-samples ``i_rst_n`` high.
-The egress reader (``csw_egress_reader``) loads its output end marker in
-every cycle without a beat, and then takes it from the link RAM's read data,
-which is unknown after a cycle without a read. The other 71 outputs stay
-known. In ``make gate-test`` the end marker is read only with ``tx_valid``,
-and no output is unknown where the monitor checks it.
-
-8. Planned Tests
-================
-
-No test is planned beyond those of section 3.
-
 8. Formal Proofs
 ================
 
-SymbiYosys proves ordering and posted progress on small builds. Each harness
-in ``formal/`` instantiates the RTL unchanged, drives only the unit's inputs
-and constrains them by the assumptions listed below, each with the rule it
-rests on. Every proved property is also a concurrent assertion at the end of
-the RTL module it concerns, so it is checked in Verilator by every test that
-builds that module under ``make test``. ``make formal`` runs every
-``formal/*.sby``.
+``make formal`` runs every ``formal/*.sby`` file with SymbiYosys in
+``build/formal``, one run per file and up to ``FORMAL_JOBS`` runs at once
+(``CSW_JOBS`` when it is set, otherwise the number of cores). It prints one
+line per proof with its mode, engine, depth, result and wall-clock seconds.
+Any result other than PASS fails the target, and so do a missing ``sby``, a
+run that leaves no status file and a file without a ``timeout`` option. Every
+proof has a timeout of 600 seconds.
 
-The proofs are listed in the following table. A bounded result holds for
-every input sequence up to the depth given, counted in clock steps from the
-first reset cycle.
+The proofs are listed in the following table. The figures were measured by
+``make formal`` with ``FORMAL_JOBS=2``, which took 3 minutes 38 seconds in
+all. The time of ``abc pdr`` varies from run to run, and ``store`` took up
+to 349 seconds in earlier runs.
 
-==================== ========================= ============================== ===================
-Proof                Harness and size          Properties                     Engine and result
-==================== ========================= ============================== ===================
-``queue_order``      ``csw_queue_formal``,     Every head is listed on its    ``abc bmc3``,
-                     ``csw_queue`` with        own list, each list leaves in  bounded, depth 9,
-                     ``PORTS=2``, ``CELLS=4``, order, no request or           PASS
-                     ``BANKS=2``               completion passes an earlier
-                                               posted TLP of its source,
-                                               posted heads are never held,
-                                               an empty port lists nothing
-``posted_progress``  ``csw_egress_formal``,    A waiting posted head          ``abc pdr``,
-task ``up``          ``csw_egress`` port 0     launches in every cycle with   unbounded, PASS
-                     (256-bit stream)          launch room unless another
-                                               class does, and other classes
-                                               launch at most three times
-                                               during one wait
-``posted_progress``  ``csw_egress`` port 1     As task ``up``                 ``abc pdr``,
-task ``dn``          (128-bit stream, flush                                   unbounded, PASS
-                     logic present)
-==================== ========================= ============================== ===================
+============ ============================ ========= ============ ============ ========= ====== ========
+Proof        Property                     Module    Size         Engine       Depth     Result Time (s)
+============ ============================ ========= ============ ============ ========= ====== ========
+store        Cell conservation and        csw_store 2 ports,     abc pdr      unbounded PASS   217
+             exclusive ownership                    4 cells,
+                                                    2 banks
+store_cover  Reach of the store harness   csw_store 2 ports,     smtbmc yices 16        PASS   15
+                                                    4 cells,
+                                                    2 banks
+store8       Cell conservation and        csw_store 2 ports,     abc bmc3     14        PASS   121
+             exclusive ownership                    8 cells,
+                                                    2 banks
+store8_cover Reach of the store harness   csw_store 2 ports,     smtbmc yices 14        PASS   21
+                                                    8 cells,
+                                                    2 banks
+============ ============================ ========= ============ ============ ========= ====== ========
 
-The results were obtained by running ``sby`` on each file from the
-repository root, where the paths of its ``[files]`` section start. On a
-machine shared with other jobs, ``queue_order`` took 5 minutes and each ``posted_progress`` task a few
-seconds.
+The ordering and posted progress proofs are listed in the following table.
+A bounded result holds for every input sequence up to the depth given,
+counted in clock steps from the first reset cycle.
 
-8.1 Ordering
+======================== ========================= ============================== ===================
+Proof                    Harness and size          Properties                     Engine and result
+======================== ========================= ============================== ===================
+``queue_order``          ``csw_queue_formal``,     Every head is listed on its    ``abc bmc3``,
+                         ``csw_queue`` with        own list, each list leaves in  bounded, depth 9,
+                         ``PORTS=2``, ``CELLS=4``, order, no request or           PASS
+                         ``BANKS=2``               completion passes an earlier
+                                                   posted TLP of its source,
+                                                   posted heads are never held,
+                                                   an empty port lists nothing
+``posted_progress_up``   ``csw_egress_formal``,    A waiting posted head          ``abc pdr``,
+                         ``csw_egress`` port 0     launches in every cycle with   unbounded, PASS
+                         (256-bit stream)          launch room unless another
+                                                   class does, and other classes
+                                                   launch at most three times
+                                                   during one wait
+``posted_progress_dn``   ``csw_egress`` port 1     As ``posted_progress_up``      ``abc pdr``,
+                         (128-bit stream, flush                                   unbounded, PASS
+                         logic present)
+======================== ========================= ============================== ===================
+
+On a machine shared with other jobs, ``queue_order`` took 5 minutes and each
+``posted_progress`` proof a few seconds.
+
+8.1 Store Cell Conservation
+---------------------------
+
+The harness ``csw_store_formal`` instantiates ``csw_store`` unchanged with
+two ports, four cells and two banks (eight cells in ``store8``). This gives
+three writers (ingress 0, ingress 1 and the local writer), two readers and
+three discard sources. The harness keeps the chains outside the store as sets of cells: the open chain
+of each writer, the cells queued to each egress, each discard request not yet
+taken, and the cells taken by the discard engine. In any cycle a writer may
+append, rewrite the head of its open chain, or hand the chain over whole. A
+hand-over queues the chain to one egress, drops it, or queues the head and
+drops the rest, as the ingress does for a UR completion written in place. An
+egress reads and frees the cells queued to it in any order.
+
+Yosys proves immediate assertions and clocked assertions of one expression
+only. The harness reads the store's RTL with ``SYNTHESIS`` undefined and
+``FORMAL`` defined, so the one-expression assertions at the end of each store
+module are proved as written, and they are the same assertions that run in
+Verilator under ``make test``. A same-cycle implication is written as
+``!a || b`` for this reason. Sequences that span cycles (request holds, read
+latency) stay in simulation under ``ifndef FORMAL``, and the harness assumes
+the holds as input rules. The RAM wrapper is compiled inside the harness as
+for synthesis, because its X checks are sequences.
+
+The harness constrains the store's inputs by the rules in the following
+table and by nothing else.
+
+================================================== ==========================================
+Rule                                               Source
+================================================== ==========================================
+An append writes ``pre_cell[0]`` while             Design specification, section 2.1
+``o_pre_valid`` is high, with the link
+``{pre_cell[1], pre_cell[2]}``
+A rewrite names the head of its writer's own chain Design specification, section 2.1
+A write request is held unchanged until granted    Design specification, section 2.1
+A reader names only cells queued to it, and frees  Design specification, section 2.1
+each cell once
+A head free names a cell queued to its egress and  Design specification, section 2.1
+is held until granted
+A discard request names the first two cells and    Design specification, section 2.5
+the count of a whole dropped chain, and is held
+until taken
+Reset is asserted in the first cycle, and no       Interface specification, section 5.1
+request is made during reset
+================================================== ==========================================
+
+The proof covers every one-expression assertion of ``csw_store``,
+``csw_store_free``, ``csw_store_bank``, ``csw_store_discard`` and
+``csw_store_arb``. The conservation properties among them, and those of the
+harness, are listed in the following table. The harness properties relate the
+store's owned cells to the chains outside it, so they cannot be written in
+the RTL. In simulation the store unit testbench's model and the top-level
+scoreboards check the same outcome.
+
+======================= =============== ==================================================
+Property                Module          Statement
+======================= =============== ==================================================
+``a_conserve``          csw_store_free  Every cell is found exactly once: in one place of
+                                        a free list, in one writer's preallocation, or
+                                        owned
+``a_shadow``            csw_store_free  The places agree with the shadow of free and held
+                                        cells
+``a_push_free``,        csw_store_free  Allocation takes only free cells, a pop only held
+``a_pop_held``,                         cells and a free only owned cells
+``a_free_owned``
+``a_count``,            csw_store_free, The free count equals the number of cells not
+``a_conserve_count``    csw_store       owned
+``a_pop_unowned``,      csw_store       A pop takes an unowned cell, and a rewrite and a
+``a_rewrite_owned``,                    free take an owned cell
+``a_free_owned``
+``a_shadow_agree``      csw_store       The owned shadows of the store and the allocator
+                                        agree, and every owned cell has been written
+``a_reuse_after_read``  csw_store       A freed cell is not written while its read data
+                                        is on its way out
+``f_chain_once``        harness         Every cell is in at most one chain
+``f_owned_chained``     harness         The owned cells are exactly the cells of the chains
+``f_engine_count``      harness         The cells the discard engine has still to free
+                                        equal the cells it has taken
+``f_engine_named``      harness         Every cell the discard engine names was taken by
+                                        it, and no cell is named twice
+``f_engine_frees_gone`` harness         The discard engine frees only cells it has taken
+======================= =============== ==================================================
+
+Together they state that every cell is free, held by exactly one writer, or in
+exactly one chain (open, queued or being read, or being discarded), so no cell
+is lost or duplicated. Two helper invariants (``f_build``, ``f_drop``) tie
+each open chain and each discard request to its count and first two cells,
+and are proved with the rest. ``abc pdr`` proves all of them without a bound.
+The k-induction of ``smtbmc`` did not close within 12 steps without further
+helper invariants and is not used.
+
+``store_cover`` runs the same harness in cover mode to show that the rules
+leave the interesting cases reachable. Within 16 cycles of reset every cell
+is written into a chain, a chain is split, a head free and a read that frees
+are granted, the discard engine holds two cells and frees one, and a freed
+cell is written again. Two faults put into a scratch copy of the RTL were
+found by a bounded run of the harness: a discard engine that forgets the
+second cell of a chain (``f_engine_count``, at cycle 9) and a bank that frees
+on plain reads (``a_bank_free``, at cycle 7).
+
+At four cells the proof has limits. A store too small to fill every writer
+serves only the lowest writer that is short (design specification, section
+2.4), so only writer 0 ever holds three cells and appends. A chain then has at
+most two cells and at most two cells are owned at once, the list RAM is never
+written, and the discard engine never reads a link. ``store8`` therefore
+checks the same properties at eight cells, bounded at 14 cycles because
+``abc pdr`` did not converge there in 18 minutes. ``store8_cover`` shows what
+that depth reaches: ingress 1 appends a chain of two cells by cycle 10, the
+discard engine walks a link by cycle 11, every cell is written into a chain
+by cycle 12 and a freed cell is written again by cycle 13. So every step of a
+cell's life (allocation, append, hand-over, read or walk, free and
+reallocation) and the meeting of two writers lie within the bound. A cover
+run at eight cells did not reach a write of a bank's list RAM within 16
+cycles, so neither proof covers the list RAM. It and the pair members of a
+slot, which need three ports, are checked by the store's assertions in
+simulation at 64 and 1,024 cells.
+
+The harness hands a chain over only in a cycle without a write request from
+its writer, and does not flush chains queued to an egress through the
+discard engine, because ``csw_err`` does not use its discard source.
+
+8.2 Ordering
 ------------
 
 The queue harness follows every TLP by its head cell, which the store gives
@@ -891,7 +926,7 @@ a loaded machine), so neither an unbounded nor a deeper check is part of
 A queue in which a request or completion head is eligible at once fails
 ``p_posted_first`` at step 5.
 
-8.2 Posted progress
+8.3 Posted Progress
 -------------------
 
 A posted head waits while it is valid and eligible, its partner's posted
@@ -902,7 +937,7 @@ up, the pending slot free and a TLP slot free): in every cycle with launch
 room a launch takes place, and the weighted round robin lets the other two
 classes launch at most three times (non-posted once, completions twice)
 before the posted turn. Posted heads are never held by ordering (section
-8.1), so N is four cycles with launch room.
+8.2), so N is four cycles with launch room.
 
 The assumptions of the egress harness are listed in the following table. The
 link entries returned with read data are left free, so the proof holds
@@ -944,3 +979,109 @@ Empty port lists nothing        ``csw_queue``  ``a_port_empty_listed``
 Launch in every room cycle      ``csw_egress`` ``a_posted_room_launch``
 Three other launches at most    ``csw_egress`` ``a_posted_turns``
 =============================== ============== ==============================================
+
+9. Gate-Level Checks
+====================
+
+The synthesized netlist of the default build is simulated in Icarus Verilog
+13 by two targets that run outside CI. ``make gate-netlist`` runs only the
+Yosys step of the OpenROAD flow with ``syn/config.mk`` and writes the netlist
+to ``build/gate/flow``, and ``make gate-reset`` and ``make gate-test`` rebuild
+it when a source is newer. The standard cells are the platform's own Verilog
+models (the RVT files of its ``verilog/stdcell`` folder, with ``empty.v`` for
+tap and filler cells), used where the platform installs them. The flop
+models of ``dff.v`` are not used, because they repeat those of the SEQ file
+without their handling of unknown values. Nothing is initialized, so every
+flop and every macro word starts as X.
+
+9.1 Macro models
+----------------
+
+The netlist instantiates the fakeram macros ``fakeram7_256x256`` and
+``fakeram7_256x32``, which are simulated by the models of
+``dv/gate/fakeram7_models.v``. They have the pins of the platform's LEF and
+Liberty views and the read timing of the behavioural model in
+``csw_ram_sp``. Their behaviour at a clock edge is listed in the following
+table.
+
+=============================== ==================== ===================
+Inputs at the edge              ``rd_out`` after     Memory
+=============================== ==================== ===================
+``ce_in`` low                   X                    kept
+``ce_in`` high, ``we_in`` low   Word at ``addr_in``  kept
+``ce_in`` high, ``we_in`` high  X                    word written
+``ce_in``, ``we_in`` or         X                    every word X
+``addr_in`` unknown
+=============================== ==================== ===================
+
+9.2 Reset check
+---------------
+
+``make gate-reset`` drives every input to its idle value from time 0: links
+down, no stream offered, no credit report or acknowledge, and each slot
+occupied with its latch closed (``presence`` high, the other slot inputs
+low). ``i_rst_n`` is held low for 8 clock edges and raised half a cycle after
+the eighth, and the core then runs for 2,000 cycles. The control outputs are
+all outputs of ``csw_top`` except ``tx_data`` and ``tx_dwen``, which have
+meaning only while ``tx_valid`` is high. They include the credit limits,
+because the interface specification (section 4.1) defines them while
+``link_up`` is low. The list is read from the port list of ``csw_top``, so a
+new output is checked too. The check fails, naming each output, when a
+control output is unknown in any cycle from the release on, or when
+``link_enable``, ``rx_ready``, ``tx_valid``, ``updfc_req`` or ``hot_reset`` is
+not low after a reset edge (interface specification, section 5.1). The
+number of unknown control outputs after each reset edge is logged.
+
+9.3 Gate-level test
+-------------------
+
+``make gate-test`` runs ``test_posted_raw_back_to_back`` of ``test_posted`` on
+the netlist with the project's environment, switch model and scoreboards. It
+configures the switch with raw configuration requests and then sends 600
+random posted writes from every port to every other port, at one beat per
+cycle, so every port receives and transmits TLPs. It was chosen because it
+does so in about 15,000 cycles, which Icarus runs on the netlist in 10 to 16
+minutes. ``SEED`` sets its seed, 1 by default. Because cocotb seeds each test
+from its module and name as well, the traffic differs from that of the
+Verilator run with the same seed. Two things differ from the Verilator run,
+both in ``dv/gate/gate_posted.py``. Every input is driven to its idle value at
+time 0, because Icarus leaves an undriven input at Z. The clock is held high
+from time 0, because the environment's clock starts high and its first edge
+would otherwise be the step from X at time 0, before any flop has seen reset.
+A monitor also fails the test when, after reset, a control output other than
+``tx_sop``, ``tx_eop`` and ``tx_dwen`` is unknown in any cycle, or when those
+three or an enabled dword of ``tx_data`` is unknown while ``tx_valid`` is
+high.
+
+9.4 Results
+-----------
+
+The netlist of the default build has 116,364 standard cells, of which 16,847
+are flops, and 20 macros (four ``fakeram7_256x256`` and sixteen
+``fakeram7_256x32``). Icarus builds it in 10 to 30 seconds and runs 16 to 28
+cycles per second. The results are listed in the following table, with wall
+times measured on a shared machine of 8 cores.
+
+==================== ========================================== ======= ========== ======
+Target               Run                                        Cycles  Wall time  Result
+==================== ========================================== ======= ========== ======
+``make gate-reset``  76 control outputs, 8 reset edges and      2,008   1.5-3 min  fail
+                     2,000 cycles
+``make gate-test``   ``test_posted_raw_back_to_back``, seed 1,  15,148  12-16 min  pass
+                     649 TLPs checked by the scoreboards
+==================== ========================================== ======= ========== ======
+
+Every control output is known from the first reset edge on and obeys the
+reset values of the interface specification, section 5.1. After the release,
+``tx_eop`` of every port is unknown in every cycle, from the first edge that
+samples ``i_rst_n`` high.
+The egress reader (``csw_egress_reader``) loads its output end marker in
+every cycle without a beat, and then takes it from the link RAM's read data,
+which is unknown after a cycle without a read. The other 71 outputs stay
+known. In ``make gate-test`` the end marker is read only with ``tx_valid``,
+and no output is unknown where the monitor checks it.
+
+10. Planned Tests
+=================
+
+No test is planned beyond those of section 3.

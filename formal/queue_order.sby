@@ -15,10 +15,10 @@ read_slang -DSYNTHESIS --top csw_queue_formal csw_pkg.sv csw_ram_sp.sv csw_queue
 prep -top csw_queue_formal
 
 [files]
-rtl/csw_pkg.sv
-rtl/csw_ram_sp.sv
-rtl/csw_queue_enq.sv
-rtl/csw_queue_stamp.sv
-rtl/csw_queue_ram.sv
-rtl/csw_queue.sv
-formal/csw_queue_formal.sv
+../rtl/csw_pkg.sv
+../rtl/csw_ram_sp.sv
+../rtl/csw_queue_enq.sv
+../rtl/csw_queue_stamp.sv
+../rtl/csw_queue_ram.sv
+../rtl/csw_queue.sv
+csw_queue_formal.sv
