@@ -156,26 +156,30 @@ def main():
         wanted[row[6]] -= 1
     next_id = 1 + max((int(row[0][1:]) for row in rows), default=0)
 
-    # Cap each unit's share, so the draw spreads across the units
-    drawn = shuffled(candidates())
-    units = {unit_of(entry.split("\t")[0]) for entry in drawn}
-    cap = -(-sum(PER_CLASS.values()) // max(1, len(units))) + 1
+    # Each row goes to the unit with the fewest rows that still offers a line
+    # of a wanted class, taking that unit's next line in the shuffled order,
+    # so a unit drawn after the others catches up first
     share = {}
     for row in rows:
         share[row[1]] = share.get(row[1], 0) + 1
+    pool = []
+    for entry in shuffled(candidates()):
+        file, line = entry.split("\t")
+        old = (ROOT / file).read_text().splitlines()[int(line) - 1].strip()
+        kind = "control" if CONTROL.search(code_of(old)) else "data"
+        pool.append((file, line, old, kind, unit_of(file)))
 
     added = []
-    for entry in drawn:
-        file, line = entry.split("\t")
-        if share.get(unit_of(file), 0) >= cap:
-            continue
-        text = (ROOT / file).read_text().splitlines()[int(line) - 1]
-        old = text.strip()
-        if (file, old) in taken:
-            continue
-        kind = "control" if CONTROL.search(code_of(old)) else "data"
-        if wanted[kind] <= 0:
-            continue
+    while True:
+        open_lines = [
+            entry for entry in pool if wanted[entry[3]] > 0 and (entry[0], entry[2]) not in taken
+        ]
+        if not open_lines:
+            break
+        fewest = min(share.get(entry[4], 0) for entry in open_lines)
+        file, line, old, kind, unit = next(
+            entry for entry in open_lines if share.get(entry[4], 0) == fewest
+        )
 
         # Rotate through the operators that fit, so one operator does not dominate
         fits = operators_for(code_of(old))
@@ -183,7 +187,6 @@ def main():
         code = code_of(old)
         new = re.sub(pattern, replacement, code, count=1) + old[len(code):]
 
-        unit = unit_of(file)
         added.append([f"M{next_id:02d}", unit, file, line, old, new, kind, catching_test(unit)])
         taken.add((file, old))
         share[unit] = share.get(unit, 0) + 1
