@@ -87,11 +87,15 @@ EOT
         result=not-proved
       fi
     else
-      # Table entries such as TESTS=name go to the environment, the rest to pytest
+      # Table entries such as TESTS=name go to the environment, the rest to
+      # pytest. The entry is split without globbing, because node ids such as
+      # test_store[mid] hold brackets.
       local -a settings=()
       local -a arguments=()
+      local -a tokens=()
       local token
-      for token in $test; do
+      read -ra tokens <<<"$test"
+      for token in "${tokens[@]}"; do
         if [[ "$token" == *=* ]]; then
           settings+=("$token")
         else
@@ -104,7 +108,7 @@ EOT
         CSW_RTL_DIR="$PWD/$dir/rtl" \
         CSW_UNIT_BUILD_DIR="$PWD/$dir/build" \
         PYTHONDONTWRITEBYTECODE=1 \
-        timeout -k 30 "$TIME_LIMIT" python3 -m pytest -q -p no:cacheprovider \
+        timeout -k 30 "$TIME_LIMIT" python3 -m pytest -q -x -p no:cacheprovider \
           -o empty_parameter_set_mark=fail_at_collect "${arguments[@]}" \
         >"$dir/test.log" 2>&1 </dev/null || status=$?
 
