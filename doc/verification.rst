@@ -567,40 +567,77 @@ credit window whole.
 6. Mutants
 ==========
 
-``mutants/mutants.tsv`` holds 27 deliberate test bugs, one line each, drawn
-with ``shuf`` across the units by ``mutants/draw.py`` and committed before any
-run. ``make mutants`` applies each to its own copy of ``rtl/`` and runs the
-test named in its row. A build error or a wall-clock time-out is not a kill.
-The results are listed in the README.
+``mutants/mutants.tsv`` holds 30 deliberate test bugs, one line each, with the
+old text, the new text, the class (control or data) and the test that kills
+the row. ``make mutants`` applies each row of the units listed in
+``mutants/enabled.txt`` to its own copy of ``rtl/`` and runs that test. A
+failing test, an assertion or the testbench's cycle watchdog counts as a kill.
+A build error or a wall-clock time-out does not. The target passes when every
+row is killed apart from at most two rows, each proved equivalent or waived
+with its reason in ``mutants/waived.tsv``.
 
-The area and timing restructure removed the lines of fifteen rows (M02, M04,
-M05, M07, M11, M13, M14, M15, M17, M18, M19, M20, M25, M29 and M30 of the
-first draw), which left the table, and a second draw added M29 to M43 from
-the restructured sources. The row of the local writer's reserved completion
-bit (M43) names the configuration unit test, which also runs the local
-writer's cases, instead of the whole top level that the draw picks for a unit
-without a testbench of its own.
+6.1 Draws
+---------
 
-The configuration capabilities, the move of the local writer into its own
-file and the removal of the unused FIFO took the lines of M01, M08, M21, M23,
-M24, M28, M40 and M43, and those rows left the table. A third draw added M44
-to M52 from the new sources. Its row M46 named port 0's request gate in the
-flush sequencer, which no unit read, and left the table when that unused bit
-was removed. The rows of the core reset (M47, M48) name
-``test_reset_enable_timing``, which was written after both survived the
-upstream link-down test first named, and the rows of the local writer (M50,
-M51) name its unit test. M52 survives: it changes the reset value of the
-queue's read starvation flag, which gates only read issue, and no list has a
-read pending in the first cycle after reset. It is waived with that reason in
-``mutants/waived.tsv`` and is not proved equivalent. ``make mutants`` passes
-when every other row is killed and at most two rows are waived or proved
-equivalent.
+``mutants/draw.py`` lists every RTL line of ``rtl/csw.f`` that holds one of
+its fixed fault operators, outside the top level, the RAM wrapper, the
+packages and the assertion blocks, and shuffles the list with ``shuf`` fed
+from the seed text ``clarkia-psw mutants``. It then adds rows until the table
+holds 15 control and 15 data rows. Each row goes to the unit with the fewest
+rows that still has a line of a wanted class, and takes that unit's next line
+in the shuffled order. The fault is the operator that fits the line, rotated
+by row number. A draw only adds rows, and the table is committed before any
+run of its new rows. The test column starts as the unit testbench and is then
+narrowed to the quickest test that kills the row.
 
-The rewritten growth logic of flow control took the lines of M29 and M41, and
-the head free that left the egress read port took the line of M39, so those
-rows left the table. No draw has replaced them yet. The rows whose lines
-moved into the new submodules of the ingress, egress and queue, or were
-reformatted by Verible, follow their lines there with the same fault.
+The area and timing restructure, the configuration capabilities and the
+rewritten flow-control growth logic removed the lines of earlier rows, which
+left the table. The latest draw (``python3 mutants/draw.py``) added M53 to M55
+in the port services and configuration units, which had no row. Rows whose
+lines moved into submodules or were reformatted follow their lines there with
+the same fault.
+
+6.2 Results
+-----------
+
+The table contains the following rows per unit.
+
+=============== ==== ======= ==== ================================================
+Unit            Rows Control Data Row IDs
+=============== ==== ======= ==== ================================================
+``csw_ingress``    5       4    1 M03, M10, M30, M34, M36
+``csw_store``      5       5    0 M09, M12, M16, M31, M33
+``csw_queue``      4       1    3 M32, M35, M45, M52
+``csw_fc``         3       2    1 M06, M22, M38
+``csw_egress``     4       0    4 M26, M27, M37, M42
+``csw_err``        4       2    2 M44, M49, M50, M51
+``csw_rst``        2       0    2 M47, M48
+``csw_svc``        2       1    1 M53, M55
+``csw_cfg``        1       0    1 M54
+Total             30      15   15
+=============== ==== ======= ==== ================================================
+
+The last run of ``make mutants`` killed 28 rows, proved M06 equivalent and
+left M52 surviving under its waiver, so the target passed. It ran with
+``JOBS=3`` on a shared machine at a load average of 15 to 25, took 1,216 s,
+and its rows took 3,357 s together. The top-level rows (M47, M48) reused a
+top-level build from an earlier run there. Each row builds one Verilator model
+and runs its simulation, so the build dominates its time. The time of the
+target with the default ``JOBS=8`` on an unloaded 8-core machine was not
+measured.
+
+M06 loads the UpdateFC spacing counter with ``GAP - 2`` instead of
+``GAP - 1`` at reset and link-down. It is proved equivalent by a k-induction
+miter of the UpdateFC scheduler against its mutant copy
+(``mutants/equiv/csw_fc_update_miter.sv``, depth 24). M52 changes the reset
+value of the queue's read starvation flag. The flag gates only read issue,
+and the pending-read flags that request a read share its reset, so no list
+has a read pending in the first cycle after any reset and no test can observe
+the change. It is waived with that reason and is not proved equivalent.
+
+The rows of the core reset (M47, M48) run ``test_reset_enable_timing`` of the
+top level, because the reset unit has no testbench of its own. The rows of
+the local writer (M50, M51) run its cases in the configuration unit test.
 
 7. Planned Tests
 ================
