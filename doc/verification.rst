@@ -621,7 +621,8 @@ The last run of ``make mutants`` killed 28 rows, proved M06 equivalent and
 left M52 surviving under its waiver, so the target passed. It ran with
 ``JOBS=3`` on a shared machine at a load average of 15 to 25, took 1,216 s,
 and its rows took 3,357 s together. The top-level rows (M47, M48) reused a
-top-level build from an earlier run there. Each row builds one Verilator model
+top-level build from an earlier run there, and took 143 s each when run again
+from a clean build (``bash mutants/run.sh M47 M48``). Each row builds one Verilator model
 and runs its simulation, so the build dominates its time. The time of the
 target with the default ``JOBS=8`` on an unloaded 8-core machine was not
 measured.
