@@ -95,6 +95,49 @@ test-minimum:
 	$(MAKE) --no-print-directory test BUILD="$(PARAMS_minimum)"
 
 # =============================================================================
+# Coverage
+# =============================================================================
+
+# COVERAGE=1 builds and runs every test with line, branch and cover-point
+# coverage; the data of each module lands beside its results file.
+COVERAGE       ?=
+COV_DIR        := build/coverage
+COV_MIN        := 90
+COV_DATA       := $(wildcard build/sim-*/coverage/*.dat build/unit-coverage/*/coverage.dat)
+
+# cocotb takes COVERAGE in the environment as a request for Python coverage
+# of the testbench, so the make variable is passed on under another name.
+unexport COVERAGE
+ifneq ($(COVERAGE),)
+export CSW_COVERAGE := 1
+endif
+
+.PHONY: coverage coverage-clean coverage-report
+
+# Both shipped builds run as test and test-minimum define them, so CI can run
+# this target in place of those two. The report runs even when a test fails.
+coverage: coverage-clean
+	@status=0; \
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory test-minimum COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	test $$status = 0 || { echo "coverage: failed"; exit 1; }
+
+# Data and results of earlier coverage runs would be merged with this one
+coverage-clean:
+	rm -rf $(COV_DIR)
+	rm -f build/sim-*/coverage/*.dat build/unit-coverage/*/coverage.dat build/unit-coverage/*/results.xml
+	for dir in build/sim-*/coverage; do [ -d "$$dir" ] && rm -f "$${dir%/coverage}"/*.results.xml; done; true
+
+coverage-report:
+	@mkdir -p $(COV_DIR)
+	@test -n "$(COV_DATA)" || { echo "coverage: no coverage data, run make coverage"; exit 1; }
+	@verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DATA)
+	@verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
+	@python3 dv/coverage/report.py --rtl $(CSW_RTL_DIR) --min $(COV_MIN) \
+	  --exclusions dv/coverage/exclusions.txt --merged $(COV_DIR)/merged.dat $(COV_DATA)
+
+# =============================================================================
 # Elaboration
 # =============================================================================
 

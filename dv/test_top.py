@@ -28,6 +28,8 @@ SEED       = int(os.environ.get("SEED", "1") or "1")
 SELECTION  = [name for name in re.split(r"[\s,]+", os.environ.get("TESTS", "")) if name]
 KNOWN      = DV_DIR / "known_failures.txt"
 JOBS       = max(1, int(os.environ.get("CSW_JOBS", "0") or "0") or min(8, os.cpu_count() or 1))
+COVERAGE   = os.environ.get("CSW_COVERAGE", "") not in ("", "0")
+COVER_BIND = DV_DIR / "cover" / "csw_cover.sv"
 
 # Long modules first, so the pool finishes early
 MODULE_COST = {
@@ -69,6 +71,11 @@ VERILATOR_ARGS = [
     "-CFLAGS", "-O1",
 ]
 
+# Line coverage also gives the if and else arms as branch points. The cover
+# points are bound in only here, so the plain test build stays as shipped.
+if COVERAGE:
+    VERILATOR_ARGS += ["--coverage-line", "--coverage-user"]
+
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = JOBS
 
 for entry in (str(DV_DIR), str(TESTS_DIR)):
@@ -99,11 +106,13 @@ def file_list(directory: Path) -> tuple[list[Path], list[Path]]:
             includes += [directory / part for part in line[len("+incdir+"):].split("+") if part]
         elif not line.startswith(("-", "+")):
             sources.append(directory / line)
+    if COVERAGE:
+        sources.append(COVER_BIND)
     return sources, includes
 
 
 def build_dir(directory: Path) -> Path:
-    key = hashlib.sha1(f"{BUILD}|{directory}".encode()).hexdigest()[:12]
+    key = hashlib.sha1(f"{BUILD}|{directory}|{'coverage' if COVERAGE else ''}".encode()).hexdigest()[:12]
     return REPO_DIR / "build" / f"sim-{key}"
 
 
@@ -144,9 +153,18 @@ SELECTED = selected()
 # -----------------------------------------------------------------------------
 # Build and run
 # -----------------------------------------------------------------------------
+def coverage_file(directory: Path, module: str) -> Path:
+    return directory / "coverage" / f"{module}.dat"
+
+
 def run_module(runner, directory: Path, module: str, names: list[str] | None) -> Path:
     results = directory / f"{module}.results.xml"
     results.unlink(missing_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+    if COVERAGE:
+        coverage_file(directory, module).unlink(missing_ok=True)
+        coverage_file(directory, module).parent.mkdir(parents=True, exist_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage_file(directory, module)}")
     test_filter = None
     if names:
         test_filter = r"\.(" + "|".join(re.escape(name) for name in names) + r")$"
@@ -160,7 +178,7 @@ def run_module(runner, directory: Path, module: str, names: list[str] | None) ->
             results_xml=str(results),
             seed=SEED,
             test_filter=test_filter,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+            plusargs=plusargs,
             log_file=directory / f"{module}.log",
         )
     except BaseException:
@@ -254,5 +272,7 @@ def test_module(module, suite, capsys):
     where = f"see {log.relative_to(REPO_DIR)}"
     assert count > 0, f"{module} ran no test; {where}\n" + "\n".join(stops)
     assert not failures and not stops, f"{module} failed, {where}:\n" + "\n".join(stops + failures)
+    if COVERAGE:
+        assert coverage_file(out, module).is_file(), f"{module} wrote no coverage data; {where}"
     if expected:
         pytest.xfail("known failures listed in dv/known_failures.txt:\n" + "\n".join(expected))

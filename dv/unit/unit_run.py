@@ -12,6 +12,7 @@ from cocotb_tools.runner import get_runner
 UNIT_DIR = Path(__file__).resolve().parent
 REPO_DIR = UNIT_DIR.parents[1]
 SEED     = int(os.environ.get("SEED", "1") or "1")
+COVERAGE = os.environ.get("CSW_COVERAGE", "") not in ("", "0")
 
 VERILATOR_ARGS = [
     "--assert",
@@ -19,6 +20,8 @@ VERILATOR_ARGS = [
     "--x-assign", "unique",
     "-CFLAGS", "-O2",
 ]
+if COVERAGE:
+    VERILATOR_ARGS += ["--coverage-line", "--coverage-user"]
 
 
 def rtl_dir() -> Path:
@@ -28,7 +31,7 @@ def rtl_dir() -> Path:
 
 def build_root() -> Path:
     given = os.environ.get("CSW_UNIT_BUILD_DIR", "")
-    return Path(given).resolve() if given else REPO_DIR / "build" / "unit"
+    return Path(given).resolve() if given else REPO_DIR / "build" / ("unit-coverage" if COVERAGE else "unit")
 
 
 def run_unit(name: str, toplevel: str, files: list[str], module: str, case_dir: Path,
@@ -54,6 +57,11 @@ def run_unit(name: str, toplevel: str, files: list[str], module: str, case_dir: 
 
     results = out / "results.xml"
     results.unlink(missing_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+    coverage = out / "coverage.dat"
+    if COVERAGE:
+        coverage.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage}")
     try:
         runner.test(
             test_module=module,
@@ -63,7 +71,7 @@ def run_unit(name: str, toplevel: str, files: list[str], module: str, case_dir: 
             test_dir=out,
             results_xml=str(results),
             seed=SEED,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+            plusargs=plusargs,
             log_file=out / "sim.log",
         )
     except BaseException:
@@ -80,6 +88,8 @@ def run_unit(name: str, toplevel: str, files: list[str], module: str, case_dir: 
             failures.append(f"{case.get('name')}: {bad.get('message') or (bad.text or '')[:300]}")
     if count == 0:
         failures.append("no test ran")
+    if COVERAGE and not coverage.is_file():
+        failures.append("no coverage data written")
     return failures
 
 

@@ -16,8 +16,8 @@ for entry in (str(DV_DIR), str(CASE_DIR)):
     if entry not in sys.path:
         sys.path.insert(0, entry)
 
-from test_top import (BUILD, SEED, SELECTION, TOPLEVEL, VERILATOR_ARGS, WAIVERS,  # noqa: E402
-                      build_dir, file_list, rtl_dir)
+from test_top import (BUILD, COVERAGE, SEED, SELECTION, TOPLEVEL, VERILATOR_ARGS, WAIVERS,  # noqa: E402
+                      build_dir, coverage_file, file_list, rtl_dir)
 
 NAMES = ("fc_rate", "test_one_endpoint_upstream", "test_four_endpoints_upstream",
          "test_four_endpoints_after_one")
@@ -39,12 +39,16 @@ def test_fc_rate(capsys):
     names = [name for name in SELECTION if name.startswith("test_")]
     results = out / "fc_rate.results.xml"
     results.unlink(missing_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+    if COVERAGE:
+        coverage_file(out, "fc_rate").unlink(missing_ok=True)
+        coverage_file(out, "fc_rate").parent.mkdir(parents=True, exist_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage_file(out, 'fc_rate')}")
     try:
         runner.test(test_module="fc_rate", hdl_toplevel=TOPLEVEL, hdl_toplevel_lang="verilog",
                     build_dir=out, test_dir=out / "fc_rate", results_xml=str(results), seed=SEED,
                     test_filter=(r"\.(" + "|".join(names) + r")$") if names else None,
-                    plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
-                    log_file=out / "fc_rate.log")
+                    plusargs=plusargs, log_file=out / "fc_rate.log")
     except BaseException:
         pass
 
@@ -61,3 +65,5 @@ def test_fc_rate(capsys):
             failures.append(f"{case.get('name')}: {bad.get('message') or ''}")
     stops = [line.strip() for line in text.splitlines() if "%Error" in line][:5]
     assert not failures and not stops, "\n".join(stops + failures)
+    if COVERAGE:
+        assert coverage_file(out, "fc_rate").is_file(), "no coverage data written"
