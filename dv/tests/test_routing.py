@@ -7,7 +7,7 @@ from cocotbext.pcie.core.utils import PcieId
 
 from model import tlp_build as build
 from model.harness import bring_up, check_credits, expect_outcome, inject, settle
-from model.tlp_fields import decode
+from model.tlp_fields import MSG_RT_ADDR, MSG_VENDOR_TYPE0, decode
 
 HOST = 0x1000_0000
 DOWN = (1, 2, 3, 4)
@@ -328,4 +328,31 @@ async def test_limit_rewrite_with_queued_writes(dut):
 
     actions = [(outcome.action, outcome.egress) for port, outcome in env.model.history if port == 0][-10:]
     assert actions == [("forward", 4)] * 6 + [("local", 0), ("drop", None), ("ur", 0), ("forward", 4)], actions
+    await finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Messages routed by address
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_message_routed_by_address(dut):
+    """Vendor-defined messages routed by address follow the memory windows, with and without data."""
+    env = await bring_up(dut)
+    payload = bytes(range(4))
+    for port in DOWN:
+        base, limit = build.DOWNSTREAM[port]["mem"]
+        for address in (base, limit - 3):
+            await expect_route(env, 0, build.message(MSG_RT_ADDR, MSG_VENDOR_TYPE0, build.RC_ID, address),
+                               "forward", port, f"message to {address:#x}")
+            await expect_route(env, 0, build.message(MSG_RT_ADDR, MSG_VENDOR_TYPE0, build.RC_ID, address, payload),
+                               "forward", port, f"message with data to {address:#x}")
+        requester = build.endpoint_id(port)
+        await expect_route(env, port, build.message(MSG_RT_ADDR, MSG_VENDOR_TYPE0, requester, HOST),
+                           "forward", 0, f"port {port} message upstream")
+        peer = DOWN[port % len(DOWN)]
+        await expect_route(env, port, build.message(MSG_RT_ADDR, MSG_VENDOR_TYPE0, requester,
+                                                    build.DOWNSTREAM[peer]["mem"][0]),
+                           "forward", peer, f"port {port} message to port {peer}")
+    await expect_route(env, 0, build.message(MSG_RT_ADDR, MSG_VENDOR_TYPE0, build.RC_ID, HOST),
+                       "drop", what="message from port 0 outside every window")
     await finish(env)

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import cocotb
+from cocotbext.pcie.core.utils import PcieId
 
 from model.harness import check_credits
 from tb.bench import HOST_BASE, raw_bench, requester
@@ -286,3 +287,83 @@ async def test_starve_completion_upstream(dut):
         ("tx", 0, CLS_NP), ("tx", 2, CLS_P), ("tx", 1, CLS_P),
     ]
     await starve(dut, env, scenario, "completion_up", 0, CLS_CPL, must_flow)
+
+
+# -----------------------------------------------------------------------------
+# Every class of every port starved in turn
+# -----------------------------------------------------------------------------
+EACH_WINDOW = 3_000
+
+
+def load_toward(scenario, port: int, cls: int, index: int):
+    """Traffic of one class toward one egress port, from another port."""
+    other = 1 if port == 0 else 0
+    toward = host_of(other) if port == 0 else window_of(port)
+    if cls == CLS_P:
+        scenario.writer(other, [toward], size=128, period=4)
+        return
+    if cls == CLS_NP:
+        scenario.completer(port, chunk=64, latency=40)
+        reader_port, target = other, toward
+    else:
+        scenario.completer(other, chunk=32, latency=40)
+        reader_port, target = port, window_of(other) if port == 0 else host_of(port)
+
+    # A requester ID of its own per hold, so earlier readers ignore these completions
+    feeder = scenario.feeders[reader_port]
+    reader = Requester(scenario.env, reader_port, PcieId(requester(reader_port).bus, index, 0),
+                       send=feeder.send, tags=64)
+    addresses = (target + (count * 64) % HOST_SPAN for count in range(10**9))
+    reader.stream(addresses, 64, backlog=lambda: len(feeder.queues[CLS_NP]) < 2)
+    scenario.readers.append(scenario.pump.add(reader))
+
+
+@cocotb.test()
+async def test_starve_each_class(dut):
+    """Each class of each port held for 3,000 cycles in turn while a peer write stream keeps moving."""
+    env = await raw_bench(dut, watchdog=15 * (EXHAUST_LIMIT + EACH_WINDOW + DRAIN_CYCLES))
+    scenario = Scenario(env)
+    problems = []
+    index = 0
+    for port in range(5):
+        for cls in (CLS_P, CLS_NP, CLS_CPL):
+            index += 1
+            name = f"{CLASS_NAMES[cls]} of port {port}"
+            load_toward(scenario, port, cls, index)
+            source, target = [candidate for candidate in (3, 4, 2) if candidate != port][:2]
+            scenario.writer(source, [window_of(target)], size=64)
+
+            hold = CreditHold(env, port, cls)
+            hold.start()
+            paused = []
+            if cls == CLS_CPL:
+                paused = [reader for reader in scenario.readers if reader.port == port]
+            elif cls == CLS_NP:
+                paused = [scenario.completers[port]]
+            for agent in paused:
+                agent.pause()
+
+            await env.wait_until(lambda: hold.available() is not None and hold.available()[0] == 0,
+                                 EXHAUST_LIMIT, f"{name}: partner headers to run out")
+            launched = hold.launched()
+            before = scenario.traffic.snapshot()
+            await env.cycles(EACH_WINDOW)
+            moved = flow_rates(before, scenario.traffic.snapshot())[("tx", target, CLS_P)][0]
+            sent = (hold.launched() - launched) % 256
+            if sent:
+                problems.append(f"{name}: {sent} TLPs sent with no partner header left")
+            if not moved:
+                problems.append(f"{name}: writes from port {source} to port {target} stopped")
+
+            hold.release()
+            for agent in paused:
+                agent.resume()
+            scenario.stop()
+            await env.wait_until(scenario.quiet, DRAIN_CYCLES, f"{name}: requesters and feeders to finish")
+            dut._log.info(f"{name} held {EACH_WINDOW} cycles: {sent} sent, peer writes {moved}")
+
+    await env.drain(limit=DRAIN_CYCLES)
+    await env.cycles(300)
+    env.finish()
+    check_credits(env)
+    assert not problems, "; ".join(problems)
