@@ -134,6 +134,20 @@ async def test_malformed_other_ports(dut):
     env.finish()
 
 
+@cocotb.test()
+async def test_malformed_overlong(dut):
+    """A write whose payload runs 2,100 dwords past its Length of 4, on port 0 and port 2, dropped as malformed."""
+    env = await error_bench(dut)
+    for port in (0, 2):
+        address, requester = target(port)
+        write = build.mem_write(address, bytes(range(16)), requester, tag=0x28)
+        sync_limits(env, [port])
+        outcome = await inject(env, port, write + bytes(4 * 2100))
+        expect_outcome(outcome, "drop", "malformed", what=f"port {port} write with 2,100 extra dwords")
+        await prove_port(env, port)
+    env.finish()
+
+
 # -----------------------------------------------------------------------------
 # Receiver overflow
 # -----------------------------------------------------------------------------
