@@ -150,6 +150,7 @@ def main() -> int:
     branch = defaultdict(lambda: [0, 0])
     covers = []
     missed = []
+    dropped = defaultdict(int)
     for (name, page, line, column, comment, span, bin_name), count in sorted(merged.items()):
         if page in ("v_user", "v_covergroup"):
             covers.append((name, line, comment or bin_name, count))
@@ -159,6 +160,7 @@ def main() -> int:
         point = {"l": str(line), "S": span}
         excluded = [rule for rule in rules if rule[0] == name and excludes(rule, line, lines_of(point), comment)]
         if excluded:
+            dropped[page] += 1
             used.update(rule[3] for rule in excluded)
             if count:
                 errors.append(f"{excluded[0][3]}: excludes {name}:{line} {comment}, which was reached")
@@ -191,6 +193,8 @@ def main() -> int:
     lhit, ltotal, bhit, btotal = (sum(row[k] for row in table.values()) for k in range(4))
     print(f"{'total':<14} {lhit:>5}/{ltotal:<5} {percent(lhit, ltotal):5.1f}% "
           f"{bhit:>5}/{btotal:<5} {percent(bhit, btotal):5.1f}%")
+
+    print(f"excluded with reasons: {dropped['v_line']} line and {dropped['v_branch']} branch points")
 
     # Cover points
     missed_covers = [cover for cover in covers if cover[3] == 0]
