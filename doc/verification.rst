@@ -602,7 +602,141 @@ rows left the table. No draw has replaced them yet. The rows whose lines
 moved into the new submodules of the ingress, egress and queue, or were
 reformatted by Verible, follow their lines there with the same fault.
 
-7. Planned Tests
+7. Coverage
+===========
+
+``make coverage`` runs the whole of ``make test`` and of ``make test-minimum``
+on Verilator builds made with ``--coverage-line --coverage-user``, merges the
+data of every module with ``verilator_coverage`` and prints line and branch
+figures per unit and for the RTL as a whole. The coverage builds are ordinary
+test builds in every other respect (``--assert``, ``--x-initial unique``,
+random initial state, the same seeds and the same known failures), so their
+pass and fail results stand for ``make test`` and ``make test-minimum``.
+``make test COVERAGE=1`` runs a selection the same way, and
+``make coverage-report`` reports on the data left by earlier runs.
+
+7.1 Measures
+------------
+
+Verilator's line coverage gives a point for every block of statements, every
+``case`` item and every arm of an ``if`` or a conditional operator. A line is
+covered when a point on it is reached. The branch figure counts the arms of
+every ``if`` and conditional operator, which Verilator reports as branch
+points (``--coverage-expr`` measures terms of expressions instead and is not
+used). Every file of ``rtl/csw.f`` counts toward the unit whose name
+prefixes it (``csw_ingress_decode.sv`` and ``csw_ingress_pkg.sv`` toward
+``csw_ingress``), and ``csw_pkg``, ``csw_rst`` and the wrappers ``csw_ram_sp``
+and ``csw_sync`` are reported under their own names. The instances of one
+module are summed, and the unit testbenches count as well as the top level.
+
+``make coverage`` fails when the line or the branch figure of the whole RTL is
+below 90%, when a cover point of section 7.2 is never hit, when a module that
+ran left no coverage data, or when a line of the data or of the exclusion
+list cannot be read. The points not reached are listed in
+``build/coverage/missed.txt``.
+
+An exclusion in ``dv/coverage/exclusions.txt`` names a file, a point kind and
+a source text, with its reason. Only points that no run can reach are
+excluded, in five groups: functions evaluated only at elaboration (and one
+that no module calls), ``default`` items of complete cases, the else arm of
+a checker model's guard behind its own assertion, a parameter value that no
+build uses, and case items that return from a function. Verilator 5.052
+counts a case item after its statements, so an item that returns is never
+counted although the function's block point shows it is reached. An
+exclusion that matches a reached point, or no point, fails the report.
+
+7.2 Cover Points
+----------------
+
+The cover points of this plan are ``cover property`` statements in
+``dv/cover/csw_cover.sv``, bound into ``csw_top`` and its units in coverage
+builds only. They are listed in the following table.
+
+========================== ===================================================
+Cover point                Condition
+========================== ===================================================
+``c_starved_pN_C``         A head of class C (``p``, ``np``, ``cpl``) waits at
+                           egress port N with the partner's header or data
+                           credits of C at zero for 2,000 consecutive cycles,
+                           for each of the five ports and three classes
+``c_order_A_then_B``       A TLP of class B is enqueued to an egress port whose
+                           head of class A came from the same ingress port,
+                           for each of the nine rows of the ordering table
+                           (interface specification, section 7)
+``c_down_pN_C``            The link of downstream port N falls with a TLP of
+                           class C queued for it, for ports 1 to 4
+``c_reset_block``          ``i_rst_n`` falls with traffic in flight
+``c_reset_up_link_down``   ``link_up`` of port 0 falls with traffic in flight
+``c_reset_hot_reset``      Secondary Bus Reset of a downstream bridge rises with
+                           traffic in flight
+``c_reset_link_down``      The link of a downstream port falls with traffic in
+                           flight on it
+``c_route_K``              A header is parsed with routing kind K (memory, I/O,
+                           message by address, ID, configuration, to the root
+                           complex, unsupported, silent discard)
+``c_outcome_O``            A routing decision of outcome O (forward, local,
+                           unsupported, quiet drop)
+``c_malformed_R``          A header fails malformed rule R (reserved type,
+                           payload size, 4 KB crossing, configuration or I/O
+                           fields, byte enables), or the dwords received
+                           differ from the header (``c_malformed_length``)
+``c_err_S_sent``           The error unit hands an ``ERR_COR``,
+                           ``ERR_NONFATAL`` or ``ERR_FATAL`` message to the
+                           local writer
+``c_pool_full``            The shared pool of flow-control growth steps is
+                           fully granted
+``c_bcast_reserve_wait``   A broadcast header waits for the replication reserve
+========================== ===================================================
+
+The starvation tests of section 3 hold four of the fifteen port and class
+pairs. ``test_starve_each_class`` holds each class of each port in turn for
+3,000 cycles after the partner's last header is spent, with TLPs of that class
+queued for the port, and checks that none is sent and that a peer write
+stream keeps moving. Messages routed by address are sent by
+``test_message_routed_by_address``, and a TLP that runs 2,100 dwords past its
+Length, which saturates the ingress dword count, by
+``test_malformed_overlong``.
+
+7.3 Results
+-----------
+
+The figures below were measured with the steps of ``make coverage``, run as
+``make test COVERAGE=1`` (the whole default suite with the unit testbenches,
+185 top-level cases, the four known failures of section 4 among them and no
+other failure) followed by the minimum build on ``test_hotplug``,
+``test_intx``, ``test_cfg_space``, ``test_pm_msgs`` and ``test_rc_enum``, and
+``make coverage-report``. Seed 1 was used throughout. They are listed in the
+following table, with the figures before exclusions beside them.
+
+============== ================= ================= ================= =================
+Unit           Lines             Branches          Lines before      Branches before
+                                                   exclusions        exclusions
+============== ================= ================= ================= =================
+csw_ingress    733/733  100.0%   274/274  100.0%   733/736   99.6%   274/274  100.0%
+csw_store      384/384  100.0%   152/152  100.0%   384/391   98.2%   152/160   95.0%
+csw_queue      357/357  100.0%   119/119  100.0%   357/359   99.4%   119/122   97.5%
+csw_fc         269/269  100.0%   104/104  100.0%   269/321   83.8%   104/114   91.2%
+csw_egress     270/270  100.0%   134/134  100.0%   270/273   98.9%   134/136   98.5%
+csw_cfg        132/132  100.0%    54/54   100.0%   132/219   60.3%    54/56    96.4%
+csw_err        269/269  100.0%   106/106  100.0%   269/270   99.6%   106/106  100.0%
+csw_svc        181/181  100.0%    46/46   100.0%   181/181  100.0%    46/46   100.0%
+csw_rst         17/17   100.0%     6/6    100.0%    17/17   100.0%     6/6    100.0%
+csw_pkg          4/4    100.0%     0/0       --      4/4    100.0%     0/0       --
+csw_ram_sp       9/9    100.0%     4/4    100.0%     9/9    100.0%     4/4    100.0%
+csw_sync         7/7    100.0%     2/2    100.0%     7/7    100.0%     2/2    100.0%
+Total          2632/2632 100.0%  1001/1001 100.0%  2632/2787 94.4%   1001/1026 97.6%
+============== ================= ================= ================= =================
+
+``csw_top`` holds only instances and continuous assignments, which carry no
+line points in Verilator. Every one of the 63 cover points of section 7.2 was
+hit. The fewest hits were one for ``c_reset_hot_reset``, two each for
+``c_down_p1_cpl`` and ``c_down_p3_cpl`` and three for
+``c_reset_up_link_down``, so these depend on the timing of the reset and
+link-down tests under their random delays.
+The 105 line points and 25 branch points excluded are listed with their
+reasons in ``dv/coverage/exclusions.txt``.
+
+8. Planned Tests
 ================
 
 No test is planned beyond those of section 3.

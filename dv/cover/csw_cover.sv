@@ -13,20 +13,20 @@ module csw_cover_top
   input logic i_clk,
   input logic i_rst_n,
 
-  input logic [NUM_PORTS-1:0]                          i_rx_valid,
-  input logic [NUM_PORTS-1:0]                          i_tx_valid,
-  input logic [NUM_PORTS-1:0]                          i_link_up,
-  input logic [NUM_PORTS-1:0]                          i_sec_reset,
-  input logic [NUM_PORTS-1:0][  NUM_CLS-1:0]           i_head_valid,
-  input desc_t [NUM_PORTS-1:0][  NUM_CLS-1:0]          i_head_desc,
-  input logic [NUM_PORTS-1:0][  NUM_CLS-1:0]           i_tx_hdr_inf,
-  input logic [NUM_PORTS-1:0][  NUM_CLS-1:0][HCRED_W-1:0] i_tx_hdr_avail,
-  input logic [NUM_PORTS-1:0][  NUM_CLS-1:0]           i_tx_data_inf,
-  input logic [NUM_PORTS-1:0][  NUM_CLS-1:0][DCRED_W-1:0] i_tx_data_avail,
-  input logic [NUM_PORTS:0]                            i_enq_valid,
-  input logic [NUM_PORTS:0]                            i_enq_ready,
-  input logic [NUM_PORTS:0][   PORT_W-1:0]             i_enq_port,
-  input logic [NUM_PORTS:0][          1:0]             i_enq_cls
+  input logic  [NUM_PORTS-1:0]                           i_rx_valid,
+  input logic  [NUM_PORTS-1:0]                           i_tx_valid,
+  input logic  [NUM_PORTS-1:0]                           i_link_up,
+  input logic  [NUM_PORTS-1:0]                           i_sec_reset,
+  input logic  [NUM_PORTS-1:0][NUM_CLS-1:0]              i_head_valid,
+  input desc_t [NUM_PORTS-1:0][NUM_CLS-1:0]              i_head_desc,
+  input logic  [NUM_PORTS-1:0][NUM_CLS-1:0]              i_tx_hdr_inf,
+  input logic  [NUM_PORTS-1:0][NUM_CLS-1:0][HCRED_W-1:0] i_tx_hdr_avail,
+  input logic  [NUM_PORTS-1:0][NUM_CLS-1:0]              i_tx_data_inf,
+  input logic  [NUM_PORTS-1:0][NUM_CLS-1:0][DCRED_W-1:0] i_tx_data_avail,
+  input logic  [  NUM_PORTS:0]                           i_enq_valid,
+  input logic  [  NUM_PORTS:0]                           i_enq_ready,
+  input logic  [  NUM_PORTS:0][ PORT_W-1:0]              i_enq_port,
+  input logic  [  NUM_PORTS:0][        1:0]              i_enq_cls
 );
 
   localparam int COUNT_W = $clog2(STARVE_CYCLES + 1);
@@ -125,55 +125,95 @@ module csw_cover_top
                               & port_busy_r[NUM_PORTS-1:1]) != '0) && rst_n_r && i_rst_n;
   assign hot_reset_busy   = ((~sec_reset_r[NUM_PORTS-1:1] & i_sec_reset[NUM_PORTS-1:1]) != '0)
                             && busy_r && rst_n_r && i_rst_n;
-  assign up_down_busy     = link_up_r[0] && !i_link_up[0] && busy_r && rst_n_r && i_rst_n;
+  assign up_down_busy = link_up_r[0] && !i_link_up[0] && busy_r && rst_n_r && i_rst_n;
   assign block_reset_busy = rst_n_r && !i_rst_n && busy_r;
 
   // ===========================================================================
   // Cover points
   // ===========================================================================
-  c_starved_p0_p      : cover property (@(posedge i_clk) starved[0][CLS_P]);
-  c_starved_p0_np     : cover property (@(posedge i_clk) starved[0][CLS_NP]);
-  c_starved_p0_cpl    : cover property (@(posedge i_clk) starved[0][CLS_CPL]);
-  c_starved_p1_p      : cover property (@(posedge i_clk) starved[1][CLS_P]);
-  c_starved_p1_np     : cover property (@(posedge i_clk) starved[1][CLS_NP]);
-  c_starved_p1_cpl    : cover property (@(posedge i_clk) starved[1][CLS_CPL]);
-  c_starved_p2_p      : cover property (@(posedge i_clk) starved[2][CLS_P]);
-  c_starved_p2_np     : cover property (@(posedge i_clk) starved[2][CLS_NP]);
-  c_starved_p2_cpl    : cover property (@(posedge i_clk) starved[2][CLS_CPL]);
-  c_starved_p3_p      : cover property (@(posedge i_clk) starved[3][CLS_P]);
-  c_starved_p3_np     : cover property (@(posedge i_clk) starved[3][CLS_NP]);
-  c_starved_p3_cpl    : cover property (@(posedge i_clk) starved[3][CLS_CPL]);
-  c_starved_p4_p      : cover property (@(posedge i_clk) starved[4][CLS_P]);
-  c_starved_p4_np     : cover property (@(posedge i_clk) starved[4][CLS_NP]);
-  c_starved_p4_cpl    : cover property (@(posedge i_clk) starved[4][CLS_CPL]);
+  c_starved_p0_p :
+  cover property (@(posedge i_clk) starved[0][CLS_P]);
+  c_starved_p0_np :
+  cover property (@(posedge i_clk) starved[0][CLS_NP]);
+  c_starved_p0_cpl :
+  cover property (@(posedge i_clk) starved[0][CLS_CPL]);
+  c_starved_p1_p :
+  cover property (@(posedge i_clk) starved[1][CLS_P]);
+  c_starved_p1_np :
+  cover property (@(posedge i_clk) starved[1][CLS_NP]);
+  c_starved_p1_cpl :
+  cover property (@(posedge i_clk) starved[1][CLS_CPL]);
+  c_starved_p2_p :
+  cover property (@(posedge i_clk) starved[2][CLS_P]);
+  c_starved_p2_np :
+  cover property (@(posedge i_clk) starved[2][CLS_NP]);
+  c_starved_p2_cpl :
+  cover property (@(posedge i_clk) starved[2][CLS_CPL]);
+  c_starved_p3_p :
+  cover property (@(posedge i_clk) starved[3][CLS_P]);
+  c_starved_p3_np :
+  cover property (@(posedge i_clk) starved[3][CLS_NP]);
+  c_starved_p3_cpl :
+  cover property (@(posedge i_clk) starved[3][CLS_CPL]);
+  c_starved_p4_p :
+  cover property (@(posedge i_clk) starved[4][CLS_P]);
+  c_starved_p4_np :
+  cover property (@(posedge i_clk) starved[4][CLS_NP]);
+  c_starved_p4_cpl :
+  cover property (@(posedge i_clk) starved[4][CLS_CPL]);
 
-  c_order_p_then_p    : cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_P][CLS_P]);
-  c_order_p_then_np   : cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_P][CLS_NP]);
-  c_order_p_then_cpl  : cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_P][CLS_CPL]);
-  c_order_np_then_p   : cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_NP][CLS_P]);
-  c_order_np_then_np  : cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_NP][CLS_NP]);
-  c_order_np_then_cpl : cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_NP][CLS_CPL]);
-  c_order_cpl_then_p  : cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_CPL][CLS_P]);
-  c_order_cpl_then_np : cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_CPL][CLS_NP]);
-  c_order_cpl_then_cpl: cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_CPL][CLS_CPL]);
+  c_order_p_then_p :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_P][CLS_P]);
+  c_order_p_then_np :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_P][CLS_NP]);
+  c_order_p_then_cpl :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_P][CLS_CPL]);
+  c_order_np_then_p :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_NP][CLS_P]);
+  c_order_np_then_np :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_NP][CLS_NP]);
+  c_order_np_then_cpl :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_NP][CLS_CPL]);
+  c_order_cpl_then_p :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_CPL][CLS_P]);
+  c_order_cpl_then_np :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_CPL][CLS_NP]);
+  c_order_cpl_then_cpl :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) meet[CLS_CPL][CLS_CPL]);
 
-  c_down_p1_p         : cover property (@(posedge i_clk) down_queued[1][CLS_P]);
-  c_down_p1_np        : cover property (@(posedge i_clk) down_queued[1][CLS_NP]);
-  c_down_p1_cpl       : cover property (@(posedge i_clk) down_queued[1][CLS_CPL]);
-  c_down_p2_p         : cover property (@(posedge i_clk) down_queued[2][CLS_P]);
-  c_down_p2_np        : cover property (@(posedge i_clk) down_queued[2][CLS_NP]);
-  c_down_p2_cpl       : cover property (@(posedge i_clk) down_queued[2][CLS_CPL]);
-  c_down_p3_p         : cover property (@(posedge i_clk) down_queued[3][CLS_P]);
-  c_down_p3_np        : cover property (@(posedge i_clk) down_queued[3][CLS_NP]);
-  c_down_p3_cpl       : cover property (@(posedge i_clk) down_queued[3][CLS_CPL]);
-  c_down_p4_p         : cover property (@(posedge i_clk) down_queued[4][CLS_P]);
-  c_down_p4_np        : cover property (@(posedge i_clk) down_queued[4][CLS_NP]);
-  c_down_p4_cpl       : cover property (@(posedge i_clk) down_queued[4][CLS_CPL]);
+  c_down_p1_p :
+  cover property (@(posedge i_clk) down_queued[1][CLS_P]);
+  c_down_p1_np :
+  cover property (@(posedge i_clk) down_queued[1][CLS_NP]);
+  c_down_p1_cpl :
+  cover property (@(posedge i_clk) down_queued[1][CLS_CPL]);
+  c_down_p2_p :
+  cover property (@(posedge i_clk) down_queued[2][CLS_P]);
+  c_down_p2_np :
+  cover property (@(posedge i_clk) down_queued[2][CLS_NP]);
+  c_down_p2_cpl :
+  cover property (@(posedge i_clk) down_queued[2][CLS_CPL]);
+  c_down_p3_p :
+  cover property (@(posedge i_clk) down_queued[3][CLS_P]);
+  c_down_p3_np :
+  cover property (@(posedge i_clk) down_queued[3][CLS_NP]);
+  c_down_p3_cpl :
+  cover property (@(posedge i_clk) down_queued[3][CLS_CPL]);
+  c_down_p4_p :
+  cover property (@(posedge i_clk) down_queued[4][CLS_P]);
+  c_down_p4_np :
+  cover property (@(posedge i_clk) down_queued[4][CLS_NP]);
+  c_down_p4_cpl :
+  cover property (@(posedge i_clk) down_queued[4][CLS_CPL]);
 
-  c_reset_block       : cover property (@(posedge i_clk) block_reset_busy);
-  c_reset_up_link_down: cover property (@(posedge i_clk) up_down_busy);
-  c_reset_hot_reset   : cover property (@(posedge i_clk) hot_reset_busy);
-  c_reset_link_down   : cover property (@(posedge i_clk) down_busy);
+  c_reset_block :
+  cover property (@(posedge i_clk) block_reset_busy);
+  c_reset_up_link_down :
+  cover property (@(posedge i_clk) up_down_busy);
+  c_reset_hot_reset :
+  cover property (@(posedge i_clk) hot_reset_busy);
+  c_reset_link_down :
+  cover property (@(posedge i_clk) down_busy);
 
 endmodule
 
@@ -197,25 +237,42 @@ module csw_cover_decode
   input route_t      i_route
 );
 
-  c_route_mem         : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_MEM));
-  c_route_io          : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_IO));
-  c_route_msg_address : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_MSG_ADR));
-  c_route_id          : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_ID));
-  c_route_cfg         : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_CFG));
-  c_route_to_rc       : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_TO_RC));
-  c_route_unsupported : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_UR));
-  c_route_silent      : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_SILENT));
+  c_route_mem :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_MEM));
+  c_route_io :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_IO));
+  c_route_msg_address :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_MSG_ADR));
+  c_route_id :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_ID));
+  c_route_cfg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_CFG));
+  c_route_to_rc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_TO_RC));
+  c_route_unsupported :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_UR));
+  c_route_silent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && (i_kind == RK_SILENT));
 
-  c_outcome_forward   : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_route_valid && (i_route.outcome == RT_FWD));
-  c_outcome_local     : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_route_valid && (i_route.outcome == RT_LOCAL));
-  c_outcome_unsup     : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_route_valid && (i_route.outcome == RT_UNSUP));
-  c_outcome_quiet     : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_route_valid && (i_route.outcome == RT_QUIET));
+  c_outcome_forward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_route_valid && (i_route.outcome == RT_FWD));
+  c_outcome_local :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_route_valid && (i_route.outcome == RT_LOCAL));
+  c_outcome_unsup :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_route_valid && (i_route.outcome == RT_UNSUP));
+  c_outcome_quiet :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_route_valid && (i_route.outcome == RT_QUIET));
 
-  c_malformed_type    : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && !i_known);
-  c_malformed_mps     : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && i_bad_mps);
-  c_malformed_4k      : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && i_bad_4k);
-  c_malformed_cfg_io  : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && i_bad_cfg_io);
-  c_malformed_be      : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && i_bad_be);
+  c_malformed_type :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && !i_known);
+  c_malformed_mps :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && i_bad_mps);
+  c_malformed_4k :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && i_bad_4k);
+  c_malformed_cfg_io :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && i_bad_cfg_io);
+  c_malformed_be :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_parse && i_bad_be);
 
 endmodule
 
@@ -229,7 +286,8 @@ module csw_cover_ingress_port (
   input logic i_len_err
 );
 
-  c_malformed_length  : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_end_now && i_len_err);
+  c_malformed_length :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_end_now && i_len_err);
 
 endmodule
 
@@ -245,9 +303,12 @@ module csw_cover_err_report
   input msg_gen_t i_msg
 );
 
-  c_err_cor_sent      : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_fire && (i_msg.code == MSG_ERR_COR));
-  c_err_nonfatal_sent : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_fire && (i_msg.code == MSG_ERR_NONFATAL));
-  c_err_fatal_sent    : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_fire && (i_msg.code == MSG_ERR_FATAL));
+  c_err_cor_sent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_fire && (i_msg.code == MSG_ERR_COR));
+  c_err_nonfatal_sent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_fire && (i_msg.code == MSG_ERR_NONFATAL));
+  c_err_fatal_sent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_fire && (i_msg.code == MSG_ERR_FATAL));
 
 endmodule
 
@@ -262,7 +323,8 @@ module csw_cover_fc_pool #(
   input logic [ROOM_W-1:0] i_room
 );
 
-  c_pool_full         : cover property (@(posedge i_clk) disable iff (!i_rst_n) i_room == '0);
+  c_pool_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_room == '0);
 
 endmodule
 
@@ -272,7 +334,8 @@ module csw_cover_bcast (
   input logic i_wait
 );
 
-  c_bcast_reserve_wait: cover property (@(posedge i_clk) disable iff (!i_rst_n) i_wait);
+  c_bcast_reserve_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_wait);
 
 endmodule
 
@@ -326,7 +389,9 @@ bind csw_err_report csw_cover_err_report u_cover_err_report (
   .i_msg     (o_msg)
 );
 
-bind csw_fc_pool csw_cover_fc_pool #(.ROOM_W(ROOM_W)) u_cover_fc_pool (
+bind csw_fc_pool csw_cover_fc_pool #(
+  .ROOM_W(ROOM_W)
+) u_cover_fc_pool (
   .i_clk  (i_clk),
   .i_rst_n(i_rst_n),
   .i_room (room)

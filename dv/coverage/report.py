@@ -148,12 +148,14 @@ def main() -> int:
     used = set()
     line_hits: dict[tuple, int] = {}
     branch = defaultdict(lambda: [0, 0])
-    covers = []
+    # Cover points are named by file and label, which a reformatted file keeps
+    covers: dict[tuple, tuple] = {}
     missed = []
     dropped = defaultdict(int)
     for (name, page, line, column, comment, span, bin_name), count in sorted(merged.items()):
         if page in ("v_user", "v_covergroup"):
-            covers.append((name, line, comment or bin_name, count))
+            label = (name, comment or bin_name)
+            covers[label] = (min(line, covers.get(label, (line, 0))[0]), covers.get(label, (line, 0))[1] + count)
             continue
         if name not in rtl or page not in ("v_line", "v_branch"):
             continue
@@ -197,6 +199,8 @@ def main() -> int:
     print(f"excluded with reasons: {dropped['v_line']} line and {dropped['v_branch']} branch points")
 
     # Cover points
+    covers = [(name, line, label, count) for (name, label), (line, count) in sorted(covers.items(),
+                                                                                      key=lambda item: item[1])]
     missed_covers = [cover for cover in covers if cover[3] == 0]
     print(f"\ncover points: {len(covers) - len(missed_covers)} of {len(covers)} hit")
     for name, line, label, count in covers:
