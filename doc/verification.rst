@@ -702,8 +702,8 @@ Length, which saturates the ingress dword count, by
 
 The figures below were measured with the steps of ``make coverage``, run as
 ``make test COVERAGE=1`` (the whole default suite with the unit testbenches,
-185 top-level cases, the four known failures of section 4 among them and no
-other failure) followed by the minimum build on ``test_hotplug``,
+185 top-level cases, the four known failures of ``dv/known_failures.txt``
+among them and no other failure) followed by the minimum build on ``test_hotplug``,
 ``test_intx``, ``test_cfg_space``, ``test_pm_msgs`` and ``test_rc_enum``, and
 ``make coverage-report``. Seed 1 was used throughout. They are listed in the
 following table, with the figures before exclusions beside them.
@@ -732,9 +732,9 @@ line points in Verilator. Every one of the 63 cover points of section 7.2 was
 hit. The fewest hits were one for ``c_reset_hot_reset``, two each for
 ``c_down_p1_cpl`` and ``c_down_p3_cpl`` and three for
 ``c_reset_up_link_down``, so these depend on the timing of the reset and
-link-down tests under their random delays.
-The 105 line points and 25 branch points excluded are listed with their
-reasons in ``dv/coverage/exclusions.txt``.
+link-down tests under their random delays. The 105 line points (155 lines)
+and 25 branch points excluded are listed with their reasons in
+``dv/coverage/exclusions.txt``.
 
 8. Planned Tests
 ================
