@@ -762,8 +762,8 @@ list cannot be read. The points not reached are listed in
 
 An exclusion in ``dv/coverage/exclusions.txt`` names a file, a point kind and
 a source text, with its reason. Only points that no run can reach are
-excluded, in five groups: functions evaluated only at elaboration (and one
-that no module calls), ``default`` items of complete cases, the else arm of
+excluded, in five groups: functions evaluated only at elaboration,
+``default`` items of complete cases, the else arm of
 a checker model's guard behind its own assertion, a parameter value that no
 build uses, and case items that return from a function. Verilator 5.052
 counts a case item after its statements, so an item that returns is never
@@ -857,8 +857,7 @@ line points in Verilator. Every one of the 63 cover points of section 7.2 was
 hit. The fewest hits were one for ``c_reset_hot_reset``, two each for
 ``c_down_p1_cpl`` and ``c_down_p3_cpl`` and three for
 ``c_reset_up_link_down``, so these depend on the timing of the reset and
-link-down tests under their random delays. The 105 line points (155 lines)
-and 25 branch points excluded are listed with their reasons in
+link-down tests under their random delays. The line and branch points excluded are listed with their reasons in
 ``dv/coverage/exclusions.txt``.
 
 8. Formal Proofs

@@ -127,8 +127,4 @@ package csw_ingress_pkg;
     return {hdr[32*k+:8], hdr[32*k+8+:8], hdr[32*k+16+:8], hdr[32*k+24+:8]};
   endfunction
 
-  function automatic logic [31:0] to_stream(input logic [31:0] value);
-    return {value[7:0], value[15:8], value[23:16], value[31:24]};
-  endfunction
-
 endpackage
