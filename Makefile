@@ -44,8 +44,8 @@ ELAB_TARGETS   := $(addprefix elab-,$(BUILDS))
 .PHONY: help lint lint-regs lint-format test test-minimum elab model mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 help:
-	@echo "targets: lint test test-minimum elab formal model mutants size synth pnr gate-reset gate-test clean"
-	@echo "test options: BUILD=\"-GHOTPLUG_EN=0 -GINTX_EN=0\" TESTS=<name>[,<name>] SEED=<n>"
+	@echo "targets: lint test test-minimum elab coverage formal mutants model size synth pnr gate-reset gate-test clean"
+	@echo "test options: BUILD=\"-GHOTPLUG_EN=0 -GINTX_EN=0\" TESTS=<name>[,<name>] SEED=<n> COVERAGE=1"
 
 # =============================================================================
 # Lint
@@ -85,10 +85,27 @@ lint-format:
 
 # pytest exits 5 when it collects nothing, which fails the target as intended.
 # An empty parametrized list would only be skipped, so it is made an error.
+PYTEST         := PYTHONDONTWRITEBYTECODE=1 python3 -m pytest -q -p no:cacheprovider \
+                  -o empty_parameter_set_mark=fail_at_collect
+UNIT_LOG       := build/unit-tests.log
+
+# The unit testbenches and the model's self-checks run one after another, so
+# they run beside the top-level pool instead of after it. TESTS selects
+# top-level tests only, and then the unit testbenches are left out.
 test:
-	BUILD="$(BUILD)" TESTS="$(TESTS)" SEED="$(SEED)" \
-	CSW_RTL_DIR="$(CSW_RTL_DIR)" PYTHONDONTWRITEBYTECODE=1 \
-	python3 -m pytest dv -q -p no:cacheprovider -o empty_parameter_set_mark=fail_at_collect
+	@mkdir -p build
+	@status=0; units=; \
+	if [ -z "$(TESTS)" ]; then \
+	  BUILD="$(BUILD)" SEED="$(SEED)" CSW_RTL_DIR="$(CSW_RTL_DIR)" \
+	  $(PYTEST) dv --ignore=dv/test_top.py >$(UNIT_LOG) 2>&1 & units=$$!; \
+	fi; \
+	BUILD="$(BUILD)" TESTS="$(TESTS)" SEED="$(SEED)" CSW_RTL_DIR="$(CSW_RTL_DIR)" \
+	$(PYTEST) dv/test_top.py || status=1; \
+	if [ -n "$$units" ]; then \
+	  wait $$units || status=1; \
+	  echo "unit testbenches and model self-checks:"; cat $(UNIT_LOG); \
+	fi; \
+	exit $$status
 
 # The minimum build differs from the default only in the slot registers and
 # outputs, INTx and the capability and interrupt fields that report them, so
@@ -97,9 +114,8 @@ test:
 MINIMUM_TESTS  := test_cfg_space test_hotplug test_intx test_rc_enum
 
 test-minimum:
-	BUILD="$(PARAMS_minimum)" TESTS="$(MINIMUM_TESTS)" SEED="$(SEED)" \
-	CSW_RTL_DIR="$(CSW_RTL_DIR)" PYTHONDONTWRITEBYTECODE=1 \
-	python3 -m pytest dv/test_top.py -q -p no:cacheprovider -o empty_parameter_set_mark=fail_at_collect
+	BUILD="$(PARAMS_minimum)" TESTS="$(MINIMUM_TESTS)" SEED="$(SEED)" CSW_RTL_DIR="$(CSW_RTL_DIR)" \
+	$(PYTEST) dv/test_top.py
 
 # =============================================================================
 # Coverage

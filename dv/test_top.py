@@ -41,7 +41,7 @@ MODULE_COST = {
     "test_err_report":        54,
     "test_ordering_cases":    52,
     "test_random":            50,
-    "test_starvation":        50,
+    "test_starvation":        120,
     "test_reset":             49,
     "test_targets":           48,
     "test_posted_returns":    45,
