@@ -181,8 +181,11 @@ class LinkModel:
         if hdr_init or data_init:
             self.schedule_pfc(cycle + self.loop, cls, alloc[0] if hdr_init else 0, alloc[1] if data_init else 0)
 
-    def schedule_pfc(self, cycle: int, cls: int, hdr: int, data: int, init: bool = False):
-        heapq.heappush(self.events, (cycle, next(self.sequence), cls, hdr % HDR_MOD, data % DATA_MOD, init))
+    def schedule_pfc(self, cycle: int, cls: int, hdr: int | None, data: int | None, init: bool = False):
+        """Queue an InitFC or UpdateFC; an UpdateFC without values repeats the last one sent."""
+        if hdr is not None:
+            hdr, data = hdr % HDR_MOD, data % DATA_MOD
+        heapq.heappush(self.events, (cycle, next(self.sequence), cls, hdr, data, init))
 
     # -------------------------------------------------------------------------
     # Per-cycle
@@ -232,12 +235,12 @@ class LinkModel:
             for cls in CLASSES:
                 hdr_init, data_init = self.partner_init[cls]
                 if hdr_init or data_init:
-                    # Repeat the last value sent: the allocation already counts
-                    # buffers whose update is still on its way round the loop,
-                    # and sending it now would let a later, smaller update
-                    # take the limit backwards.
-                    hdr, data = self.last_sent.get(cls, self.partner_init[cls])
-                    self.schedule_pfc(cycle, cls, hdr if hdr_init else 0, data if data_init else 0)
+                    # Repeat the last value sent, taken when the refresh is
+                    # sent: the allocation already counts buffers whose update
+                    # is still on its way round the loop, and an update due in
+                    # this cycle goes out first, so a value taken now would
+                    # follow it and take the limit backwards.
+                    self.schedule_pfc(cycle, cls, None, None)
 
         self.link_up_pin.set(int(self.state == UP))
         self._drive_pfc(cycle)
@@ -250,6 +253,8 @@ class LinkModel:
             return
         if self.state == UP and self.events and self.events[0][0] <= cycle:
             _, _, cls, hdr, data, init = heapq.heappop(self.events)
+            if hdr is None:
+                hdr, data = self.last_sent.get(cls, self.partner_init[cls])
             self._pulse(cls, hdr, data, init)
             return
         self.pfc_valid.set(0)
