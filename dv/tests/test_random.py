@@ -11,11 +11,18 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from model import tlp_build as build
-from model.harness import check_credits, write_register
-from model.tlp_fields import CLS_CPL, CLS_NAMES, CLS_NP, CLS_P, decode, summary
+from model.errors import (
+    BC_SERR, CMD_SERR, DEV_COR, DEV_FATAL, DEV_NONFATAL, DEV_UR, ERR_CODES, REG_BRIDGE_CTL, REG_CMD_STATUS,
+    REG_CNT_FDROP, REG_CNT_FUR, REG_CNT_MALFORM, REG_CNT_UNSUPP, REG_DEV_CTL, REG_IO_SECSTATUS, ErrorScoreboard,
+)
+from model.harness import check_credits, read_register, write_register
+from model.tlp_fields import (
+    CLS_CPL, CLS_NAMES, CLS_NP, CLS_P, HDR_MOD, DATA_MOD, MSG_PM_PME, MSG_RT_BCAST, MSG_RT_GATH, MSG_RT_ID,
+    MSG_RT_LOCAL, MSG_RT_RC, MSG_VENDOR_TYPE0, MSG_VENDOR_TYPE1, decode, summary,
+)
 from tb.env import Env
 from tb.pcie import RawConfig
-from tb.starve import Completer, CreditHold, Pump, TrafficCount, tap_tx
+from tb.starve import Completer, CreditHold, Pump, TrafficCount, tap_rx, tap_tx
 from tb.stream import tlp_class
 
 # -----------------------------------------------------------------------------
@@ -30,7 +37,7 @@ UNCLAIMED_IO    = (0x6000, 0x6FFF)
 READ_TAGS       = 0x80                           # tags below are tracked reads
 QUIET_AFTER_UP  = 8
 REWRITE_GUARD   = 200
-MIX_CYCLES      = 12_000
+MIX_CYCLES      = 10_000
 HOLD_QUARTER    = 2_000
 QUARTERS        = 4
 EXHAUST_LIMIT   = 12_000
@@ -40,6 +47,26 @@ SPENT_QUIET     = 600
 BACKLOG_LIMIT   = 8
 REG_FLUSH_DROP  = 0x110
 REG_FLUSH_UR    = 0x114
+REG_CAPTURED    = 0x15                           # 54h, Device Capabilities of the upstream bridge
+STREAMS         = 2                              # streams per case, a block reset between them
+CASE_WATCHDOG   = 600_000                        # cycles per stream
+MESSAGE_SHARE   = 0.08
+ACK_DELAY       = (1, 400)
+
+# Message codes the port services take
+MSG_ASSERT_INTA   = 0x20
+MSG_DEASSERT_INTA = 0x24
+MSG_PM_ASPM_NAK   = 0x14
+MSG_PME_TURN_OFF  = 0x19
+MSG_PME_TO_ACK    = 0x1B
+MSG_SET_SLOT_PWR  = 0x50
+
+# Largest window the core may advertise per port and class, (header, data)
+MAX_WINDOW = {
+    0: {CLS_P: (29, 464), CLS_NP: (4, 2), CLS_CPL: (17, 544)},
+    **{port: {CLS_P: (9, 288), CLS_NP: (4, 2), CLS_CPL: (9, 288)} for port in (1, 2, 3, 4)},
+}
+POOL_STEPS      = 12                             # design specification, section 5 (store budget)
 
 # Classes that must keep leaving a starved port, by the ordering table
 PASSES = {CLS_P: (), CLS_NP: (CLS_P, CLS_CPL), CLS_CPL: (CLS_P,)}
@@ -54,6 +81,10 @@ def port_of_bus(bus: int) -> int:
 
 def payload(rng, size: int) -> bytes:
     return bytes(rng.getrandbits(8) for _ in range(size))
+
+
+def turn_off() -> bytes:
+    return build.message(MSG_RT_BCAST, MSG_PME_TURN_OFF, build.RC_ID)
 
 
 # -----------------------------------------------------------------------------
@@ -215,6 +246,16 @@ class Traffic:
         self.focus = None
         self.no_requests_to = None
         self.moved = {}
+
+        # Messages and the endpoints' PME_TO_Ack
+        self.messages = False
+        self.acks_due = []
+        self.ack_order = 0
+        self.turn_off_waiting = False
+        self.turn_offs = 0
+        for port in DOWN:
+            tap_tx(env, port, lambda data, port=port: self._copy_seen(port, data))
+        tap_rx(env, 0, self._taken_on_port0)
         self.pump.add(self)
 
     # -------------------------------------------------------------------------
@@ -256,6 +297,22 @@ class Traffic:
 
     def requester(self, port: int):
         return build.RC_ID if port == 0 else build.endpoint_id(port, self.function[port])
+
+    def forget(self):
+        """A reset discards every TLP in the switch, so the partners forget their work too."""
+        self.running = False
+        for sender in self.senders:
+            sender.clear()
+        for completer in self.completers.values():
+            completer.due.clear()
+            completer.waiting = None
+        self.tags.busy.clear()
+        self.tags.quarantine.clear()
+        self.tags.last_key = [None] * 5
+        for keys in self.tags.open_keys:
+            keys.clear()
+        self.acks_due.clear()
+        self.turn_off_waiting = False
 
     # -------------------------------------------------------------------------
     # Addresses
@@ -336,6 +393,9 @@ class Traffic:
         if rng.random() < self.malformed:
             self._malformed(port, egress, requester)
             return
+        if self.messages and rng.random() < MESSAGE_SHARE:
+            self._message(port, requester)
+            return
         if pick < 0.05 and port == 0:
             self._config(egress)
             return
@@ -377,6 +437,77 @@ class Traffic:
         address = self.memory_address(egress, length)
         sender.send(build.mem_read(address, length, requester, tag=tag, attr=attr, tc=tc), egress)
         self._note("read")
+
+    def _message(self, port: int, requester):
+        rng = self.rng
+        sender = self.senders[port]
+        if sender.queued(CLS_P) >= 2:
+            return
+        pick = rng.random()
+        vendor = (0x1AB4 << 32) | rng.getrandbits(32)
+        if port == 0:
+            if pick < 0.3:
+                code = rng.choice((MSG_VENDOR_TYPE0, MSG_VENDOR_TYPE1))
+                data = payload(rng, rng.choice((0, 4, 16, 64, 256, 512)))
+                sender.send(build.message(MSG_RT_BCAST, code, requester, vendor, data), 0)
+                self._note("broadcast")
+            elif pick < 0.45:
+                if self.gathering_idle():
+                    self.turn_off_waiting = True
+                    self.turn_offs += 1
+                    sender.send(turn_off(), 0)
+                    self._note("PME_Turn_Off")
+            elif pick < 0.6:
+                sender.send(build.message(MSG_RT_LOCAL, MSG_SET_SLOT_PWR, requester, data=payload(rng, 4)), 0)
+                self._note("Set_Slot_Power_Limit")
+            elif pick < 0.7:
+                sender.send(build.message(MSG_RT_LOCAL, MSG_PM_ASPM_NAK, requester), 0)
+                self._note("PM_Active_State_Nak")
+            else:
+                egress = rng.choice(DOWN)
+                bridge = build.DOWNSTREAM[egress]
+                target = (rng.randint(bridge["sec"], bridge["sub"]) << 56) | (vendor & 0xFFFF_FFFF_FFFF)
+                data = payload(rng, rng.choice((0, 4, 64)))
+                sender.send(build.message(MSG_RT_ID, MSG_VENDOR_TYPE0, requester, target, data), egress)
+                self._note("message by ID")
+            return
+
+        if pick < 0.3:
+            base = MSG_ASSERT_INTA if rng.random() < 0.5 else MSG_DEASSERT_INTA
+            sender.send(build.message(MSG_RT_LOCAL, base + rng.randrange(4), requester), 0)
+            self._note("INTx")
+        elif pick < 0.5:
+            sender.send(build.message(MSG_RT_RC, rng.choice(ERR_CODES), requester), 0)
+            self._note("ERR_ from below")
+        elif pick < 0.65:
+            sender.send(build.message(MSG_RT_RC, MSG_PM_PME, requester), 0)
+            self._note("PM_PME")
+        elif pick < 0.8:
+            data = payload(rng, rng.choice((0, 4, 128)))
+            sender.send(build.message(MSG_RT_RC, MSG_VENDOR_TYPE0, requester, vendor, data), 0)
+            self._note("message to the root complex")
+        else:
+            egress = rng.choice([0] + [peer for peer in DOWN if peer != port])
+            bus = 0 if egress == 0 else rng.randint(build.DOWNSTREAM[egress]["sec"], build.DOWNSTREAM[egress]["sub"])
+            target = (bus << 56) | (vendor & 0xFFFF_FFFF_FFFF)
+            data = payload(rng, rng.choice((0, 4, 64)))
+            sender.send(build.message(MSG_RT_ID, MSG_VENDOR_TYPE0, requester, target, data), egress)
+            self._note("message by ID")
+
+    def gathering_idle(self) -> bool:
+        model = self.env.model
+        return (not self.turn_off_waiting and not self.acks_due and not model.broadcast.awaited
+                and not any(expect.kind == "pme_ack" for expect in model.pending[0]))
+
+    def _copy_seen(self, port: int, data: bytes):
+        """Each endpoint answers a PME_Turn_Off copy after a random delay."""
+        if bytes(data) == turn_off():
+            self.ack_order += 1
+            heapq.heappush(self.acks_due, (self.env.cycle + self.rng.randint(*ACK_DELAY), self.ack_order, port))
+
+    def _taken_on_port0(self, data: bytes):
+        if bytes(data) == turn_off():
+            self.turn_off_waiting = False
 
     def _config(self, egress: int):
         rng = self.rng
@@ -441,6 +572,9 @@ class Traffic:
         self._note("unclaimed")
 
     def tick(self, cycle: int):
+        while self.acks_due and self.acks_due[0][0] <= cycle:
+            _, _, port = heapq.heappop(self.acks_due)
+            self.senders[port].send(build.message(MSG_RT_GATH, MSG_PME_TO_ACK, self.requester(port)), 0)
         if not self.running:
             return
         for port in range(5):
@@ -496,7 +630,8 @@ class Traffic:
 
     def quiet_now(self) -> bool:
         return (all(sender.pending() == 0 for sender in self.senders)
-                and all(not completer.due for completer in self.completers.values()))
+                and all(not completer.due for completer in self.completers.values())
+                and not self.acks_due and not self.turn_off_waiting)
 
     def summary(self) -> str:
         kinds = ", ".join(f"{kind} {count}" for kind, count in sorted(self.kinds.items()))
@@ -507,30 +642,98 @@ class Traffic:
 # -----------------------------------------------------------------------------
 # Bench
 # -----------------------------------------------------------------------------
-async def bench(dut, name: str, watchdog: int = 400_000, random_partners: bool = True):
-    """Test topology, partners with random or default credits, and random traffic stopped.
+def setup_writes(rng) -> list[bytes]:
+    """The test topology, then error reporting and SERR# enables drawn for the stream."""
+    writes = build.setup_writes()
+    for index in range(5):
+        bus, device, type1 = (build.UP_BUS, 0, False) if index == 0 else (build.INTERNAL_BUS, index - 1, True)
+        enables = rng.choice((0, DEV_COR | DEV_UR, DEV_NONFATAL | DEV_FATAL, DEV_COR | DEV_NONFATAL | DEV_FATAL | DEV_UR))
+        command = build.CMD_ALL | (CMD_SERR if rng.random() < 0.6 else 0)
+        control = (BC_SERR << 16) if rng.random() < 0.7 else 0
+        writes += [
+            build.cfg_write(bus, device, 0, REG_DEV_CTL, (build.DEV_CONTROL_512 & 0xF0) | enables, type1=type1,
+                            first_be=0x1),
+            build.cfg_write(bus, device, 0, REG_CMD_STATUS, command, type1=type1, first_be=0x3),
+            build.cfg_write(bus, device, 0, REG_BRIDGE_CTL, control, type1=type1, first_be=0x4),
+        ]
+    return [build.retag(write, 0x40 + index) for index, write in enumerate(writes)]
+
+
+def watch_windows(env):
+    """Check every limit the core advertises against the largest window it may grant.
+
+    The window is taken against the credits the partner has spent so far,
+    which include TLPs the core has not yet received, so it is never above
+    the true one.
+    """
+    acked = {}
+
+    def window(port: int, cls: int, hdr: int, data: int):
+        counter = env.ports[port].link.core_view[cls]
+        if counter is None:
+            return None
+        return (hdr - counter.hdr_used) % HDR_MOD, (data - counter.data_used) % DATA_MOD
+
+    for agent in env.ports:
+        earlier = agent.link.on_core_limit
+
+        def check(port, cls, hdr, data, earlier=earlier):
+            earlier(port, cls, hdr, data)
+            acked[(port, cls)] = (hdr, data)
+            seen = window(port, cls, hdr, data)
+            most = MAX_WINDOW[port][cls]
+            if seen is not None and (seen[0] > most[0] or seen[1] > most[1]):
+                env.error(f"port {port} {CLS_NAMES[cls]}: the core advertises a window of {seen} credits in "
+                          f"cycle {env.cycle}, above the {most} it may grant")
+            grown = {}
+            for (other, other_cls), limits in acked.items():
+                if other and other_cls != CLS_NP:
+                    seen = window(other, other_cls, *limits)
+                    if seen is not None and seen[0] > 1:
+                        grown[f"{CLS_NAMES[other_cls]} {other}"] = seen
+            steps = sum(hdr - 1 for hdr, _ in grown.values())
+            if steps > POOL_STEPS:
+                env.error(f"the core advertises {steps} grown header steps on ports 1 to 4 in cycle {env.cycle}, "
+                          f"above the pool of {POOL_STEPS}: windows {grown}")
+        agent.link.on_core_limit = check
+
+
+async def streams(dut, name: str, body, random_partners: bool = True):
+    """Run a case on several random streams, with a block reset between them.
 
     The starvation checks need partners that return credits at the link rate,
     so that a queue which may move does so within a quarter of the hold.
     """
-    rng = random.Random(cocotb.RANDOM_SEED)
-    env = Env(dut, watchdog=watchdog)
-    for agent in env.ports if random_partners else ():
-        agent.link.partner_init = {
-            CLS_P: (rng.choice((4, 8, 32)), rng.choice((0, 64, 128, 512))),
-            CLS_NP: (rng.choice((2, 4, 16)), rng.choice((0, 8, 64))),
-            CLS_CPL: (rng.choice((4, 8, 32)), rng.choice((0, 64, 128, 512))),
-        }
-    await env.start()
-    await env.wait_link_up()
+    env = Env(dut, watchdog=CASE_WATCHDOG * STREAMS)
+    board = ErrorScoreboard(env.model, log=env.log)
+    board.seen = env.scoreboard.seen
+    env.scoreboard = board
+    watch_windows(env)
     env.config = RawConfig(env)
-    for write in build.setup_writes():
-        env.send(0, write)
-    await env.drain(limit=40_000)
-    traffic = Traffic(env, rng)
-    env.log.info(f"{name}: partner credits " +
-                 "; ".join(f"port {agent.port} {agent.link.partner_init}" for agent in env.ports))
-    return env, traffic
+    traffic = None
+    for stream in range(STREAMS):
+        rng = random.Random(f"{name}:{cocotb.RANDOM_SEED}:{stream}")
+        for agent in env.ports if random_partners else ():
+            agent.link.partner_init = {
+                CLS_P: (rng.choice((4, 8, 32)), rng.choice((0, 64, 128, 512))),
+                CLS_NP: (rng.choice((2, 4, 16)), rng.choice((0, 8, 64))),
+                CLS_CPL: (rng.choice((4, 8, 32)), rng.choice((0, 64, 128, 512))),
+            }
+        if traffic is None:
+            await env.start()
+        else:
+            traffic.pump.task.cancel()
+            traffic.forget()
+            await env.block_reset()
+        await env.wait_link_up(limit=20_000)
+        env.setup = setup_writes(rng)
+        for write in env.setup:
+            env.send(0, write)
+        await env.drain(limit=40_000)
+        traffic = Traffic(env, rng)
+        env.log.info(f"{name} stream {stream}: partner credits " +
+                     "; ".join(f"port {agent.port} {agent.link.partner_init}" for agent in env.ports))
+        await body(env, traffic)
 
 
 async def run_for(env, traffic, cycles: int, shake_every: int = 2_000):
@@ -541,21 +744,38 @@ async def run_for(env, traffic, cycles: int, shake_every: int = 2_000):
         await env.cycles(min(shake_every, end - env.cycle))
 
 
+async def check_registers(env):
+    """Status, error controls and every counter of the five bridges, each read checked against the model."""
+    for index in range(5):
+        for register in (REG_CMD_STATUS, REG_IO_SECSTATUS, REG_BRIDGE_CTL, REG_DEV_CTL,
+                         REG_CNT_MALFORM, REG_CNT_UNSUPP, REG_CNT_FDROP, REG_CNT_FUR):
+            await read_register(env, index, register)
+    await read_register(env, 0, REG_CAPTURED)
+
+
 async def finish(env, traffic, name: str, start_cycle: int):
-    """Stop the traffic, drain every expected TLP and check every window."""
+    """Stop the traffic, drain every expected TLP and check windows, registers and answers."""
     traffic.running = False
     await traffic.wait_quiet()
     env.set_backpressure(0.0)
     env.set_pauses(0.0)
     await env.drain(limit=DRAIN_LIMIT)
+    await check_registers(env)
+    await env.drain(limit=DRAIN_LIMIT)
     await env.cycles(300)
     env.finish()
     check_credits(env)
+    left = ", ".join(f"{requester:#06x}/{tag:#x} to port {target}"
+                     for (requester, tag), target in sorted(traffic.tags.busy.items()))
+    assert not left, f"{name}: reads never completed: {left}"
+    overflows = env.model.counters["overflow"]
+    assert not any(overflows), f"{name}: receiver overflows {overflows} from partners that kept to the credits"
     scoreboard = env.scoreboard
     passes = ", ".join(f"{CLS_NAMES[later]} past {CLS_NAMES[earlier]} {count}"
                        for (earlier, later), count in sorted(scoreboard.pass_counts().items()))
     env.log.info(f"{name}: {env.cycle - start_cycle} cycles, {traffic.summary()}")
-    env.log.info(f"{name}: scoreboard {scoreboard.report()}; passes seen: {passes or 'none'}")
+    env.log.info(f"{name}: scoreboard {scoreboard.report()}; passes seen: {passes or 'none'}; "
+                 f"errors {env.model.errors.describe()}")
 
 
 # -----------------------------------------------------------------------------
@@ -563,21 +783,25 @@ async def finish(env, traffic, name: str, start_cycle: int):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def test_random_mix(dut):
-    """Every port, class and window at random sizes, with backpressure, pauses and split completions."""
-    env, traffic = await bench(dut, "test_random_mix")
-    start = env.cycle
-    await run_for(env, traffic, MIX_CYCLES)
-    await finish(env, traffic, "mix", start)
+    """Every port, class and window at random sizes, with messages, backpressure, pauses and split completions."""
+    async def body(env, traffic):
+        traffic.messages = True
+        start = env.cycle
+        await run_for(env, traffic, MIX_CYCLES)
+        await finish(env, traffic, "mix", start)
+    await streams(dut, "test_random_mix", body)
 
 
 @cocotb.test()
 async def test_random_mix_malformed(dut):
     """The traffic mix with one TLP in fifty malformed, over Max_Payload_Size or across 4 KB."""
-    env, traffic = await bench(dut, "test_random_mix_malformed")
-    traffic.malformed = 0.02
-    start = env.cycle
-    await run_for(env, traffic, MIX_CYCLES)
-    await finish(env, traffic, "mix with malformed TLPs", start)
+    async def body(env, traffic):
+        traffic.malformed = 0.02
+        traffic.messages = True
+        start = env.cycle
+        await run_for(env, traffic, MIX_CYCLES)
+        await finish(env, traffic, "mix with malformed TLPs", start)
+    await streams(dut, "test_random_mix_malformed", body)
 
 
 # -----------------------------------------------------------------------------
@@ -657,17 +881,18 @@ async def starve(env, traffic, port: int, cls: int):
 
 @cocotb.test()
 async def test_random_starvation(dut):
-    """Two episodes, each holding one class of one port while random traffic goes on."""
-    env, traffic = await bench(dut, "test_random_starvation", random_partners=False)
-    rng = traffic.rng
-    start = env.cycle
-    cases = [(port, cls) for port in range(5) for cls in range(3)]
-    rng.shuffle(cases)
-    await run_for(env, traffic, 2_000)
-    for port, cls in cases[:2]:
-        await starve(env, traffic, port, cls)
+    """One episode per stream, holding one class of one port while random traffic goes on."""
+    async def body(env, traffic):
+        rng = traffic.rng
+        start = env.cycle
+        cases = [(port, cls) for port in range(5) for cls in range(3)]
+        rng.shuffle(cases)
         await run_for(env, traffic, 2_000)
-    await finish(env, traffic, "starvation", start)
+        for port, cls in cases[:1]:
+            await starve(env, traffic, port, cls)
+            await run_for(env, traffic, 2_000)
+        await finish(env, traffic, "starvation", start)
+    await streams(dut, "test_random_starvation", body, random_partners=False)
 
 
 # -----------------------------------------------------------------------------
@@ -729,40 +954,45 @@ async def read_flush_counters(env, port: int):
 @cocotb.test()
 async def test_random_link_down(dut):
     """Downstream links fall under random traffic with mixed classes queued, then return."""
-    env, traffic = await bench(dut, "test_random_link_down")
-    rng = traffic.rng
-    start = env.cycle
-    for agent in env.ports:
-        earlier = agent.link.on_link_down
+    async def body(env, traffic):
+        rng = traffic.rng
+        start = env.cycle
+        for agent in env.ports:
+            earlier = agent.link.on_link_down
 
-        def fallen(port, earlier=earlier):
-            earlier(port)
-            if port:
-                traffic.link_fell(port)
-        agent.link.on_link_down = fallen
+            def fallen(port, earlier=earlier):
+                earlier(port)
+                if port:
+                    traffic.link_fell(port)
+            agent.link.on_link_down = fallen
 
-    await run_for(env, traffic, 1_500)
-    for port in rng.sample(DOWN, 2):
-        link = env.ports[port].link
-        classes = [cls for cls in range(3) if rng.random() < 0.7] or [CLS_P]
-        hold = Hold(env, port, classes)
-        traffic.focus = port
-        await run_for(env, traffic, rng.randint(300, 1_500), shake_every=500)
-        traffic.focus = None
-        queued = [sum(1 for expect in env.model.pending[port] if expect.cls == cls) for cls in range(3)]
-        env.log.info(f"port {port} falls with {queued} queued (P, NP, CPL), updates of "
-                     f"{[CLS_NAMES[cls] for cls in classes]} held")
-        link.drop(rng.randint(1, 60))
-        await env.wait_until(lambda: not link.up, 100, f"port {port} link to fall")
-        hold.forget()
-        await env.wait_until(lambda: link.up, 20_000, f"port {port} link to return")
-        await run_for(env, traffic, rng.randint(1_000, 3_000))
-    traffic.running = False
-    await traffic.wait_quiet()
-    await env.drain(limit=DRAIN_LIMIT)
-    for port in DOWN:
-        await read_flush_counters(env, port)
-    await finish(env, traffic, "link-down", start)
+        await run_for(env, traffic, 1_500)
+        for port in rng.sample(DOWN, 2):
+            link = env.ports[port].link
+            classes = [cls for cls in range(3) if rng.random() < 0.7] or [CLS_P]
+            hold = Hold(env, port, classes)
+            traffic.focus = port
+            await run_for(env, traffic, rng.randint(300, 1_500), shake_every=500)
+            traffic.focus = None
+            queued = [sum(1 for expect in env.model.pending[port] if expect.cls == cls) for cls in range(3)]
+            env.log.info(f"port {port} falls with {queued} queued (P, NP, CPL), updates of "
+                         f"{[CLS_NAMES[cls] for cls in classes]} held")
+            link.drop(rng.randint(1, 60))
+            await env.wait_until(lambda: not link.up, 100, f"port {port} link to fall")
+            hold.forget()
+            await env.wait_until(lambda: link.up, 20_000, f"port {port} link to return")
+            await run_for(env, traffic, rng.randint(1_000, 3_000))
+        traffic.running = False
+        await traffic.wait_quiet()
+        await env.drain(limit=DRAIN_LIMIT)
+        for port in DOWN:
+            await read_flush_counters(env, port)
+        await finish(env, traffic, "link-down", start)
+
+        # The next stream's reset must not reach this one
+        for agent in env.ports:
+            agent.link.on_link_down = env.ports[agent.port]._link_down
+    await streams(dut, "test_random_link_down", body)
 
 
 # -----------------------------------------------------------------------------
@@ -819,40 +1049,99 @@ async def rewrite(env, traffic, port: int, register: int, value: int):
 
 @cocotb.test()
 async def test_random_window_rewrite(dut):
-    """Windows of downstream bridges rewritten while random writes for them wait on held credits."""
-    env, traffic = await bench(dut, "test_random_window_rewrite", random_partners=False)
-    rng = traffic.rng
-    start = env.cycle
-    await run_for(env, traffic, 1_000)
-    steps = []
-    for port in DOWN:
-        changes, registers = window_steps(port)
-        steps += [(port, change, registers) for change in changes]
-    rng.shuffle(steps)
-    for port, (what, register, value, opened), registers in steps[:4]:
-        traffic.no_requests_to = port
-        await env.wait_until(lambda: not any(expect.source == 0 and expect.cls == CLS_NP
-                                             for expect in env.model.pending[port]),
-                             DRAIN_LIMIT, f"port 0's requests to port {port} to leave")
-        hold = CreditHold(env, port, CLS_P)
-        hold.start()
-        traffic.starved = (port, CLS_P)
-        traffic.focus = port
-        traffic.running = True
-        await spend(env, traffic, hold, port, CLS_P, f"the posted credits of port {port}'s partner")
-        await run_for(env, traffic, rng.randint(200, 800), shake_every=400)
-        queued = [sum(1 for expect in env.model.pending[port] if expect.cls == cls) for cls in range(3)]
-        env.log.info(f"bridge {port}: {what} with {queued} queued (P, NP, CPL)")
-        traffic.moved[port] = opened
-        await rewrite(env, traffic, port, register, value)
-        await run_for(env, traffic, rng.randint(400, 1_200), shake_every=400)
-        hold.release()
-        traffic.starved = None
-        traffic.focus = None
-        traffic.no_requests_to = None
-        await run_for(env, traffic, rng.randint(400, 1_000))
-        await rewrite(env, traffic, port, register, registers[register])
-        traffic.moved.pop(port, None)
-        await run_for(env, traffic, 500)
-    await finish(env, traffic, "window rewrite", start)
+    """Windows of downstream bridges rewritten while random writes for them wait on held posted credits."""
+    async def body(env, traffic):
+        rng = traffic.rng
+        start = env.cycle
+        await run_for(env, traffic, 1_000)
+        steps = []
+        for port in DOWN:
+            changes, registers = window_steps(port)
+            steps += [(port, change, registers) for change in changes]
+        rng.shuffle(steps)
+        for port, (what, register, value, opened), registers in steps[:2]:
+            traffic.no_requests_to = port
+            await env.wait_until(lambda: not any(expect.source == 0 and expect.cls == CLS_NP
+                                                 for expect in env.model.pending[port]),
+                                 DRAIN_LIMIT, f"port 0's requests to port {port} to leave")
+            hold = CreditHold(env, port, CLS_P)
+            hold.start()
+            traffic.starved = (port, CLS_P)
+            traffic.focus = port
+            traffic.running = True
+            await spend(env, traffic, hold, port, CLS_P, f"the posted credits of port {port}'s partner")
+            await run_for(env, traffic, rng.randint(200, 800), shake_every=400)
+            queued = [sum(1 for expect in env.model.pending[port] if expect.cls == cls) for cls in range(3)]
+            env.log.info(f"bridge {port}: {what} with {queued} queued (P, NP, CPL)")
+            traffic.moved[port] = opened
+            await rewrite(env, traffic, port, register, value)
+            await run_for(env, traffic, rng.randint(400, 1_200), shake_every=400)
+            hold.release()
+            traffic.starved = None
+            traffic.focus = None
+            traffic.no_requests_to = None
+            await run_for(env, traffic, rng.randint(400, 1_000))
+            await rewrite(env, traffic, port, register, registers[register])
+            traffic.moved.pop(port, None)
+            await run_for(env, traffic, 500)
+        await finish(env, traffic, "window rewrite", start)
+    await streams(dut, "test_random_window_rewrite", body, random_partners=False)
 
+
+# -----------------------------------------------------------------------------
+# Block reset and upstream link-down under traffic
+# -----------------------------------------------------------------------------
+def first_access(env) -> dict:
+    """The first setup write on port 0 and an upstream write on ports 1 to 4, waiting for link-up.
+
+    The downstream writes are unsupported, because Bus Master Enable is back
+    at 0, but each must be taken in its port's first link_up cycle.
+    """
+    offers = {0: env.send(0, env.setup[0])}
+    for port in DOWN:
+        write = build.mem_write(HOST_MEM32[0] + 0x40 * port, bytes(4), build.endpoint_id(port), tag=0xE0 + port)
+        offers[port] = env.send(port, write)
+    return offers
+
+
+async def recover(env, traffic, what: str):
+    """Links down, the first access in each first link_up cycle, then the topology again."""
+    await env.wait_until(lambda: not any(agent.up for agent in env.ports), 200, f"every link to fall after {what}")
+    traffic.forget()
+    offers = first_access(env)
+    await env.wait_link_up(limit=20_000)
+    await env.cycles(2)
+    for port, offer in offers.items():
+        up_cycle = env.ports[port].link.up_cycle
+        assert offer.accepted == up_cycle, (
+            f"after {what}, port {port} took its first TLP in cycle {offer.accepted}, link_up rose in {up_cycle}")
+    for write in env.setup[1:]:
+        env.send(0, write)
+    await env.drain(limit=40_000)
+
+
+@cocotb.test()
+async def test_random_resets(dut):
+    """A block reset and an upstream link-down, each in mid-traffic and followed by checked traffic."""
+    async def body(env, traffic):
+        rng = traffic.rng
+        traffic.messages = True
+        start = env.cycle
+        await run_for(env, traffic, rng.randint(1_500, 4_000), shake_every=500)
+        queued = env.model.pending_count()
+        traffic.forget()
+        await env.block_reset()
+        env.log.info(f"block reset with {queued} TLPs queued")
+        await recover(env, traffic, "the block reset")
+
+        await run_for(env, traffic, rng.randint(1_500, 4_000), shake_every=500)
+        queued = env.model.pending_count()
+        traffic.forget()
+        upstream = env.ports[0].link
+        upstream.drop(rng.randint(1, 40))
+        env.log.info(f"upstream link-down with {queued} TLPs queued")
+        await recover(env, traffic, "the upstream link-down")
+
+        await run_for(env, traffic, rng.randint(3_000, 6_000))
+        await finish(env, traffic, "resets", start)
+    await streams(dut, "test_random_resets", body)
