@@ -51,6 +51,8 @@ REG_CAPTURED    = 0x15                           # 54h, Device Capabilities of t
 STREAMS         = 2                              # streams per case, a block reset between them
 CASE_WATCHDOG   = 600_000                        # cycles per stream
 MESSAGE_SHARE   = 0.08
+DIGEST_SHARE    = 0.05
+REG_LINK_CTL2   = 0x20                           # 80h, Target Link Speed and the other sticky fields
 ACK_DELAY       = (1, 400)
 
 # Message codes the port services take
@@ -375,6 +377,12 @@ class Traffic:
             return rng.choice((256, 512, rng.randint(129, 512)))
         return 512
 
+    def _digest(self, tlp: bytes) -> bytes:
+        if self.rng.random() < DIGEST_SHARE:
+            self._note("digest")
+            return build.set_digest(tlp, self.rng.getrandbits(32))
+        return tlp
+
     def _note(self, kind: str):
         self.kinds[kind] = self.kinds.get(kind, 0) + 1
 
@@ -420,8 +428,9 @@ class Traffic:
             length = self._length()
             address = self.memory_address(egress, length)
             poisoned = rng.random() < 0.03
-            sender.send(build.mem_write(address, payload(rng, length), requester, tag=rng.randrange(256),
-                                        attr=attr, tc=tc, ep=poisoned), egress)
+            write = build.mem_write(address, payload(rng, length), requester, tag=rng.randrange(256),
+                                    attr=attr, tc=tc, ep=poisoned)
+            sender.send(self._digest(write), egress)
             self._note("poisoned write" if poisoned else "write")
             return
         if self.starved_full(egress, CLS_NP) or sender.queued(CLS_NP) >= 2:
@@ -435,7 +444,7 @@ class Traffic:
             return
         length = self._length()
         address = self.memory_address(egress, length)
-        sender.send(build.mem_read(address, length, requester, tag=tag, attr=attr, tc=tc), egress)
+        sender.send(self._digest(build.mem_read(address, length, requester, tag=tag, attr=attr, tc=tc)), egress)
         self._note("read")
 
     def _message(self, port: int, requester):
@@ -651,6 +660,7 @@ def setup_writes(rng) -> list[bytes]:
         command = build.CMD_ALL | (CMD_SERR if rng.random() < 0.6 else 0)
         control = (BC_SERR << 16) if rng.random() < 0.7 else 0
         writes += [
+            build.cfg_write(bus, device, 0, REG_LINK_CTL2, rng.randrange(0x40), type1=type1, first_be=0x1),
             build.cfg_write(bus, device, 0, REG_DEV_CTL, (build.DEV_CONTROL_512 & 0xF0) | enables, type1=type1,
                             first_be=0x1),
             build.cfg_write(bus, device, 0, REG_CMD_STATUS, command, type1=type1, first_be=0x3),
@@ -747,7 +757,7 @@ async def run_for(env, traffic, cycles: int, shake_every: int = 2_000):
 async def check_registers(env):
     """Status, error controls and every counter of the five bridges, each read checked against the model."""
     for index in range(5):
-        for register in (REG_CMD_STATUS, REG_IO_SECSTATUS, REG_BRIDGE_CTL, REG_DEV_CTL,
+        for register in (REG_CMD_STATUS, REG_IO_SECSTATUS, REG_BRIDGE_CTL, REG_DEV_CTL, REG_LINK_CTL2,
                          REG_CNT_MALFORM, REG_CNT_UNSUPP, REG_CNT_FDROP, REG_CNT_FUR):
             await read_register(env, index, register)
     await read_register(env, 0, REG_CAPTURED)
@@ -1104,8 +1114,12 @@ def first_access(env) -> dict:
     return offers
 
 
-async def recover(env, traffic, what: str):
-    """Links down, the first access in each first link_up cycle, then the topology again."""
+async def recover(env, traffic, what: str, sticky: bool = False):
+    """Links down, the first access in each first link_up cycle, then the topology again.
+
+    After the upstream link-down the Link Control 2 writes are left out, so
+    the read-back at the end of the stream shows what the reset kept.
+    """
     await env.wait_until(lambda: not any(agent.up for agent in env.ports), 200, f"every link to fall after {what}")
     traffic.forget()
     offers = first_access(env)
@@ -1116,7 +1130,8 @@ async def recover(env, traffic, what: str):
         assert offer.accepted == up_cycle, (
             f"after {what}, port {port} took its first TLP in cycle {offer.accepted}, link_up rose in {up_cycle}")
     for write in env.setup[1:]:
-        env.send(0, write)
+        if not (sticky and decode(write).register == REG_LINK_CTL2):
+            env.send(0, write)
     await env.drain(limit=40_000)
 
 
@@ -1140,7 +1155,7 @@ async def test_random_resets(dut):
         upstream = env.ports[0].link
         upstream.drop(rng.randint(1, 40))
         env.log.info(f"upstream link-down with {queued} TLPs queued")
-        await recover(env, traffic, "the upstream link-down")
+        await recover(env, traffic, "the upstream link-down", sticky=True)
 
         await run_for(env, traffic, rng.randint(3_000, 6_000))
         await finish(env, traffic, "resets", start)
