@@ -55,6 +55,12 @@ DEV_ENABLES      = DEV_COR | DEV_NONFATAL | DEV_FATAL | DEV_UR
 
 CNT_MAX          = 0xFFFF
 
+# The core counts an error when it decides the TLP, a few cycles after the
+# last beat, and the core reset of an upstream link-down discards a TLP not
+# yet decided without a count. A count this close before the fall, or of a
+# request whose UR completion was still queued, may therefore be missing.
+COUNT_SLACK      = 64                            # cycles
+
 # A message of the local writer returns no credit to any port
 NO_CREDIT        = (UPSTREAM, CLS_P, 0, 0)
 
@@ -83,6 +89,7 @@ def err_message(code, requester):
 class BridgeErrors:
     def __init__(self):
         self.counters = {"malformed": 0, "unsupported": 0}
+        self.unsure = {"malformed": 0, "unsupported": 0}
         self.reset()
 
     def reset(self):
@@ -128,12 +135,40 @@ class ErrorModel:
         self.local_seq = 0
         self.requesters = {}
         self.keys = {}
+        self.recent = []
 
     def core_reset(self):
+        now = self._now()
+        pending = self.switch.pending
+        for cycle, port, name, expect in self.recent:
+            waiting = expect is not None and any(expect is other for other in pending[expect.egress])
+            if waiting or (now is not None and now - cycle <= COUNT_SLACK):
+                self.bridges[port].unsure[name] += 1
+        self.recent = []
         for bridge in self.bridges:
             bridge.reset()
         self.outstanding = {}
         self.spares = {}
+
+    def _now(self):
+        flush = self.switch.flush
+        return flush._now() if flush is not None else None
+
+    def _counted(self, port, name, outcome):
+        """Keep each count with its cycle and UR completion until it can no longer be undone."""
+        now = self._now()
+        expect = outcome.expect if outcome is not None and outcome.action == "ur" else None
+        self.recent = [entry for entry in self.recent
+                       if now is None or now - entry[0] <= COUNT_SLACK
+                       or (entry[3] is not None and any(entry[3] is other for other in
+                                                        self.switch.pending[entry[3].egress]))]
+        self.recent.append((now, port, name, expect))
+
+    def counter_range(self, port, name):
+        """Lowest and highest count the core may show for a bridge."""
+        bridge = self.bridges[port]
+        high = bridge.counters[name]
+        return max(high - bridge.unsure[name], 0), high
 
     # -------------------------------------------------------------------------
     # Decisions of the switch model
@@ -147,8 +182,10 @@ class ErrorModel:
                      "cpl_dropped": "cpl_drop"}.get(reason)
             if event is not None:
                 self.event(port, event)
+                self._counted(port, "malformed" if event in ("malformed", "overflow") else "unsupported", outcome)
         elif outcome.action == "ur":
             self.event(port, "ur_np")
+            self._counted(port, "unsupported", outcome)
         elif outcome.action == "forward" and hdr.ep:
             self.event(port, "poisoned_cpl" if hdr.cls == CLS_CPL else "poisoned")
         elif outcome.action == "local" and hdr.kind in ("cfg0", "cfg1") and outcome.expect is not None:
@@ -292,10 +329,9 @@ class ErrorModel:
         if register == REG_DEV_CTL:
             known = 0xFFFF_0000 | DEV_ENABLES
             return (value & ~known) | (bridge.dev_status << 16) | bridge.dev_ctl, mask | known
-        if register == REG_CNT_MALFORM:
-            return bridge.counters["malformed"], 0xFFFF_FFFF
-        if register == REG_CNT_UNSUPP:
-            return bridge.counters["unsupported"], 0xFFFF_FFFF
+        if register in (REG_CNT_MALFORM, REG_CNT_UNSUPP):
+            name = "malformed" if register == REG_CNT_MALFORM else "unsupported"
+            return bridge.counters[name], 0xFFFF_0000 if bridge.unsure[name] else 0xFFFF_FFFF
         return value, mask
 
     # -------------------------------------------------------------------------

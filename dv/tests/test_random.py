@@ -758,8 +758,14 @@ async def check_registers(env):
     """Status, error controls and every counter of the five bridges, each read checked against the model."""
     for index in range(5):
         for register in (REG_CMD_STATUS, REG_IO_SECSTATUS, REG_BRIDGE_CTL, REG_DEV_CTL, REG_LINK_CTL2,
-                         REG_CNT_MALFORM, REG_CNT_UNSUPP, REG_CNT_FDROP, REG_CNT_FUR):
+                         REG_CNT_FDROP, REG_CNT_FUR):
             await read_register(env, index, register)
+
+        # A count just before an upstream link-down may be discarded with its TLP
+        for register, name in ((REG_CNT_MALFORM, "malformed"), (REG_CNT_UNSUPP, "unsupported")):
+            value = await read_register(env, index, register) & 0xFFFF
+            low, high = env.model.errors.counter_range(index, name)
+            assert low <= value <= high, f"bridge {index} {name} counter reads {value}, the model counts {low} to {high}"
     await read_register(env, 0, REG_CAPTURED)
 
 
