@@ -101,6 +101,7 @@ class BridgeErrors:
         self.sec_status = 0
         self.unknown_status = 0                    # bits whose value the specification leaves open
         self.unknown_sec_status = 0
+        self.unknown_dev_status = 0
 
     def count(self, name):
         self.counters[name] = min(self.counters[name] + 1, CNT_MAX)
@@ -164,11 +165,38 @@ class ErrorModel:
                                                         self.switch.pending[entry[3].egress]))]
         self.recent.append((now, port, name, expect))
 
+    def _ingress_doubt(self, port, name):
+        """Unsupported counts of the ingress that a TLP routed by a doubtful snapshot may add."""
+        flush = self.switch.flush
+        return flush.unsure_ingress[port] if name == "unsupported" and flush is not None else 0
+
     def counter_range(self, port, name):
         """Lowest and highest count the core may show for a bridge."""
         bridge = self.bridges[port]
-        high = bridge.counters[name]
-        return max(high - bridge.unsure[name], 0), high
+        count = bridge.counters[name]
+        return max(count - bridge.unsure[name], 0), min(count + self._ingress_doubt(port, name), CNT_MAX)
+
+    def maybe(self, port, event):
+        """An error the core may or may not see, for a TLP whose routing snapshot is in doubt.
+
+        Its message becomes a spare and its status bits are left open.
+        """
+        bridge = self.bridges[port]
+        serr = bool(self.switch.bridges[port].command & CMD_SERR)
+        enables = bridge.dev_ctl
+        if event == "cpl_drop":
+            bits, code, send = DEV_COR, ERR_COR, enables & DEV_COR
+        elif event == "ur_np":
+            bits, code, send = DEV_UR | DEV_COR, ERR_COR, enables & DEV_UR and enables & DEV_COR
+        else:
+            bits, code, send = DEV_UR | DEV_NONFATAL, ERR_NONFATAL, enables & DEV_UR and (enables & DEV_NONFATAL or serr)
+        bridge.unknown_dev_status |= bits & ~bridge.dev_status
+        if not send:
+            return
+        key = (port, code)
+        self.spares[key] = self.spares.get(key, 0) + 1
+        if code != ERR_COR and serr:
+            bridge.unknown_status |= ST_SYSTEM & ~bridge.status
 
     # -------------------------------------------------------------------------
     # Decisions of the switch model
@@ -313,6 +341,7 @@ class ErrorModel:
             writable = DEV_ENABLES & lanes
             bridge.dev_ctl = (bridge.dev_ctl & ~writable) | (value & writable)
             bridge.dev_status &= ~upper
+            bridge.unknown_dev_status &= ~upper
 
     def read(self, index, register, value, mask):
         """Add the error bits to a predicted read value and mask."""
@@ -327,11 +356,12 @@ class ErrorModel:
             known = (BC_PARITY | BC_SERR) << 16
             return (value & ~known) | (bridge.bridge_ctl << 16), mask | known
         if register == REG_DEV_CTL:
-            known = 0xFFFF_0000 | DEV_ENABLES
-            return (value & ~known) | (bridge.dev_status << 16) | bridge.dev_ctl, mask | known
+            known = (0xFFFF_0000 & ~(bridge.unknown_dev_status << 16)) | DEV_ENABLES
+            return (value & ~known) | (bridge.dev_status << 16 & known) | bridge.dev_ctl, mask | known
         if register in (REG_CNT_MALFORM, REG_CNT_UNSUPP):
             name = "malformed" if register == REG_CNT_MALFORM else "unsupported"
-            return bridge.counters[name], 0xFFFF_0000 if bridge.unsure[name] else 0xFFFF_FFFF
+            doubt = bridge.unsure[name] or self._ingress_doubt(index, name)
+            return bridge.counters[name], 0xFFFF_0000 if doubt else 0xFFFF_FFFF
         return value, mask
 
     # -------------------------------------------------------------------------

@@ -208,6 +208,8 @@ class FlushModel:
         if unsure:
             self.unsure_drop[port] += 1
             self.unsure_ingress[expect.source] += 1
+            if expect.kind == "forward":
+                model.errors.maybe(expect.source, "cpl_drop" if expect.cls == CLS_CPL else "ur_posted")
         else:
             model.counters["flush_drop"][port] += 1
         model._release(expect.credit)
@@ -222,6 +224,7 @@ class FlushModel:
         if unsure:
             self.unsure_ur[port] += 1
             self.unsure_ingress[requester_port] += 1
+            model.errors.maybe(requester_port, "ur_np")
         else:
             model.counters["flush_ur"][port] += 1
 
