@@ -11,11 +11,13 @@ from cocotbext.pcie.core.tlp import Tlp, TlpType
 from cocotbext.pcie.core.utils import PcieId
 
 from model import tlp_build as build
+from model.broadcast import MSG_ASSERT_INTA, MSG_PM_ASPM_NAK, MSG_PME_TO_ACK, MSG_PME_TURN_OFF, MSG_SET_SLOT_PWR
 from model.errors import (
     BC_SERR, CMD_SERR, DEV_COR, DEV_FATAL, DEV_NONFATAL, DEV_UR, ERR_CODES, REG_BRIDGE_CTL, REG_CMD_STATUS,
     REG_CNT_FDROP, REG_CNT_FUR, REG_CNT_MALFORM, REG_CNT_UNSUPP, REG_DEV_CTL, REG_IO_SECSTATUS, ErrorScoreboard,
 )
 from model.harness import check_credits, read_register, write_register
+from model.hotplug import MSG_DEASSERT_INTA
 from model.tlp_fields import (
     CLS_CPL, CLS_NAMES, CLS_NP, CLS_P, HDR_MOD, DATA_MOD, MSG_PM_PME, MSG_RT_BCAST, MSG_RT_GATH, MSG_RT_ID,
     MSG_RT_LOCAL, MSG_RT_RC, MSG_VENDOR_TYPE0, MSG_VENDOR_TYPE1, decode, summary,
@@ -54,14 +56,6 @@ MESSAGE_SHARE   = 0.08
 DIGEST_SHARE    = 0.05
 REG_LINK_CTL2   = 0x20                           # 80h, Target Link Speed and the other sticky fields
 ACK_DELAY       = (1, 400)
-
-# Message codes the port services take
-MSG_ASSERT_INTA   = 0x20
-MSG_DEASSERT_INTA = 0x24
-MSG_PM_ASPM_NAK   = 0x14
-MSG_PME_TURN_OFF  = 0x19
-MSG_PME_TO_ACK    = 0x1B
-MSG_SET_SLOT_PWR  = 0x50
 
 # Largest window the core may advertise per port and class, (header, data)
 MAX_WINDOW = {
@@ -701,7 +695,7 @@ def watch_windows(env):
                     seen = window(other, other_cls, *limits)
                     if seen is not None and seen[0] > 1:
                         grown[f"{CLS_NAMES[other_cls]} {other}"] = seen
-            steps = sum(hdr - 1 for hdr, _ in grown.values())
+            steps = sum(headers - 1 for headers, _ in grown.values())
             if steps > POOL_STEPS:
                 env.error(f"the core advertises {steps} grown header steps on ports 1 to 4 in cycle {env.cycle}, "
                           f"above the pool of {POOL_STEPS}: windows {grown}")
