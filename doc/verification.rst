@@ -323,36 +323,146 @@ Module                   Contents
                          5,000 cycles after a 2,000-cycle warm-up. A burst of each
                          pair's whole posted and non-posted windows offered on both
                          ports in the same cycle
-``test_random``          Constrained-random traffic checked by the model and the
-                         scoreboards. Each case draws its stream from ``SEED`` and its
-                         own name, so a case run alone repeats. Writes, memory and I/O
-                         reads, I/O writes, Type 1 requests (converted, forwarded, above
-                         the subordinate bus) and bridge reads on all five ports, 1 to
-                         512 bytes at random alignment over the memory, prefetchable and
-                         I/O windows and their edges, with 64-bit addresses, Relaxed
-                         Ordering, TC, poisoned and unclaimed requests. Raw completers
-                         split every read on 64- to 512-byte boundaries, so completions
-                         of several reads interleave. Transmit backpressure, receive
-                         pauses and request rates change every 2,000 cycles.
-                         ``test_random_mix`` runs the mix behind partners with random
-                         credits, and ``test_random_mix_malformed`` adds one malformed
-                         write in fifty. ``test_random_starvation`` holds one class of
-                         one port, twice, drawn from all fifteen, for 8,000 cycles after
-                         the partner's credits are spent, and requires that every queued
-                         flow to another port, and every class that may pass the held
-                         one, moves in each quarter. ``test_random_link_down`` drops two
-                         downstream links while traffic aimed at them waits on held
-                         updates of random classes, then checks the flush counters.
-                         ``test_random_window_rewrite`` shrinks, moves or closes four
-                         windows of downstream bridges while writes for them wait on
-                         held posted credits, with ports 1 to 4 sending only upstream
-                         during each rewrite, and restores them. Every case ends with
-                         every credit window checked
+``test_random``          Constrained-random traffic on all five ports in every class,
+                         with messages, starvation, link-down, window rewrites, a block
+                         reset and an upstream link-down (section 3.1)
 ======================== ===============================================================
 
-CI runs ``test_random`` on seed 1 in both builds. Outside CI, seeds 1 to 10
-of the default build were run on the design as built, five cases each and
-about 120,000 cycles per seed, and all passed.
+3.1 Random Traffic
+------------------
+
+``test_random`` drives raw TLPs on all five ports. Each port has a partner
+that keeps one queue per class and sends the first class that the core's
+credits cover, so a class without credits never holds up the others on its
+link. Raw completers behind every port answer memory reads after 8 to 400
+cycles with completions split at 64-, 128-, 256- or 512-byte boundaries, so
+the completions of several reads interleave on one egress port. Transmit
+backpressure, receive pauses and request rates are drawn again every 2,000
+cycles. The traffic is drawn from the kinds listed in the following table.
+
+================================ ==============================================================
+Kind                             Content
+================================ ==============================================================
+Memory writes and reads          1 to 512 bytes at any alignment, in the memory and prefetchable
+                                 windows of every downstream bridge and at their edges, and in
+                                 32- and 64-bit host memory, from every port to every other port.
+                                 Relaxed Ordering, any TC, poisoned writes and digests
+I/O requests                     Reads from every port and writes to ports 1 to 4, in the I/O
+                                 windows
+Configuration requests           Type 0 and Type 1 reads of the bridges, Type 1 reads converted
+                                 to Type 0 and forwarded unchanged, Type 1 reads above the
+                                 subordinate bus and to bus 0 (port 0 only)
+Unsupported requests             Reads, writes and I/O reads outside every window or in the
+                                 ingress bridge's own window
+Malformed writes                 Above Max_Payload_Size by a misaligned start, or across 4 KB,
+                                 one in fifty (``test_random_mix_malformed`` only)
+Messages from port 0             Vendor-defined broadcasts (Type 0 and Type 1) of 0 to 512 bytes,
+                                 PME_Turn_Off, Set_Slot_Power_Limit, PM_Active_State_Nak, and
+                                 vendor-defined messages routed by ID to every downstream bus
+Messages from ports 1 to 4       Assert_INTx and Deassert_INTx of any wire, ERR_COR,
+                                 ERR_NONFATAL and ERR_FATAL, PM_PME, and vendor-defined messages
+                                 to the root complex and routed by ID to a peer or upstream
+================================ ==============================================================
+
+Every endpoint answers each PME_Turn_Off copy with a PME_TO_Ack after 1 to
+400 cycles, and a new PME_Turn_Off is sent only after the previous gathering
+has ended. Each stream programs the test topology and then draws, for every
+bridge, the reporting enables of Device Control, Command SERR# Enable, Bridge
+Control SERR# Enable and a Link Control 2 value, so the switch's own ``ERR_``
+messages and the forwarding of ``ERR_`` messages from below both occur. The
+interface specification names no AtomicOp and Device Capabilities 2 reads 0,
+so the traffic holds none.
+
+The cases are listed in the following table. Each one runs two streams, the
+second after a block reset in which the partners also draw new InitFC values.
+
+================================ ==============================================================
+Case                             Episodes in each stream
+================================ ==============================================================
+``test_random_mix``              10,000 cycles of the traffic with messages, behind partners
+                                 with random InitFC values (infinite data credits included)
+``test_random_mix_malformed``    The same with malformed writes
+``test_random_starvation``       One class of one port, drawn from all fifteen, held from the
+                                 partner's last credit for four quarters of 2,000 cycles (8,000
+                                 to 10,000 cycles in all). Every queued flow to another port, and
+                                 every class that may pass the held one, must move in each
+                                 quarter, and no TLP of the held class may leave
+``test_random_link_down``        Two downstream links dropped while traffic aimed at them waits
+                                 on held updates of random classes, then brought back, with the
+                                 flush counters read back
+``test_random_window_rewrite``   Two windows of downstream bridges shrunk, moved or closed while
+                                 writes for them wait on held posted credits, ports 1 to 4
+                                 sending only upstream during each rewrite, then restored
+``test_random_resets``           A block reset and an upstream link-down, each at a random point
+                                 of the traffic with messages. Port 0's first configuration
+                                 write and a write on each of ports 1 to 4 wait for the links
+                                 and must be taken in the first ``link_up`` cycle. The topology
+                                 is then programmed again, without Link Control 2 after the
+                                 upstream link-down, and the traffic goes on
+================================ ==============================================================
+
+The invariants of section 2 are checked in every stream as the following table
+shows.
+
+========================================== ====================================================
+Invariant                                  Check in ``test_random``
+========================================== ====================================================
+No TLP lost or duplicated                  Every transmitted TLP matched against the model,
+                                           nothing expected left at the end of a stream, and
+                                           every read's tag freed by its last completion
+The ordering table holds for every pair    Scoreboard order check of every transmitted TLP
+of ports                                   against the earlier TLPs of its source, broadcast
+                                           copies and INTx messages included
+No credit is overdrawn                     Core to partner: every launch on every port checked
+                                           against the partner's credits. Partner to core: the
+                                           partners send only within the advertised credits,
+                                           every limit the core advertises is checked at its
+                                           UpdateFC against the largest window it may grant
+                                           (initial for port 0 and the non-posted class, 9 / 288
+                                           for posted and completion of ports 1 to 4, 12 pool
+                                           steps above the floors, design specification, section
+                                           5), no receiver overflow occurs, and every window
+                                           comes back whole at the end of a stream
+Every non-posted request is forwarded or   The model's list of open requests empty at the end of
+answered exactly once                      each stream, and no read left without its completions
+========================================== ====================================================
+
+At the end of each stream Status, Secondary Status, Bridge Control, Device
+Control and Status, Link Control 2 and the four counters of every bridge, and
+the upstream bridge's Captured Slot Power Limit, are read and checked against
+the model. After the upstream link-down this shows the sticky counters and
+Link Control 2 fields kept.
+
+Two outcomes are left open by the interface specification, and the checks
+accept either. The core counts an error when it decides the TLP, and the core
+reset discards a TLP not yet decided without a count, so the malformed and
+unsupported counters may lack the count of a TLP taken within 64 cycles
+before port 0's link falls, or of a request whose UR completion was still
+queued then. A TLP whose routing snapshot is in doubt at a downstream
+link-down (section 1) may be unsupported at its ingress bridge instead of
+flushed, so its ``ERR_`` message, its Device Status bits and one unsupported
+count of that bridge may or may not appear.
+
+A stream draws from ``SEED``, the case name and the stream number, so a case
+run alone repeats. CI runs ``SEED=1`` in both builds, about 336,000 cycles,
+which took about 140 s of one core per build on the shared machine (254 s at
+its busiest). ``make test TESTS=test_random SEED=n`` runs any other
+seed. Each seed runs the six cases on two streams each, 318,000 to 345,000
+cycles in all. The seeds run outside CI on the design as built are listed in
+the following table.
+
+========= ======== ===================================================================
+Build     Seeds    Result
+========= ======== ===================================================================
+Default   1 to 22  Seeds 12 and 20 stop at time 0, before any traffic, on the
+                   assertion ``a_restart_rx_idle`` of ``csw_top``, which fails on the
+                   random initial state while ``i_rst_n`` is low. The other 20 pass
+Minimum   1 to 21  Seed 12 stops the same way. The other 20 pass
+========= ======== ===================================================================
+
+Seeds 3, 5 and 6 of the default build first failed on the two open outcomes
+above, which the model did not yet accept. They passed when run again after
+the model was corrected.
 
 4. Targets
 ==========
