@@ -444,11 +444,10 @@ flushed, so its ``ERR_`` message, its Device Status bits and one unsupported
 count of that bridge may or may not appear.
 
 A stream draws from ``SEED``, the case name and the stream number, so a case
-run alone repeats. CI runs ``SEED=1`` in both builds, about 336,000 cycles,
-which took about 140 s of one core per build on the shared machine (254 s at
-its busiest). ``make test TESTS=test_random SEED=n`` runs any other
-seed. Each seed runs the six cases on two streams each, 318,000 to 345,000
-cycles in all. The seeds run outside CI on the design as built are listed in
+run alone repeats. CI runs ``SEED=1`` in both builds, 336,000 cycles, which
+took 106 s of one core per build on a quiet machine and 254 s on a busy one.
+``make test TESTS=test_random SEED=n`` runs any other seed. Each seed runs
+the six cases on two streams each, 290,000 to 350,000 cycles in all. The seeds run outside CI on the design as built are listed in
 the following table.
 
 ========= ======== ===================================================================
@@ -457,7 +456,7 @@ Build     Seeds    Result
 Default   1 to 22  Seeds 12 and 20 stop at time 0, before any traffic, on the
                    assertion ``a_restart_rx_idle`` of ``csw_top``, which fails on the
                    random initial state while ``i_rst_n`` is low. The other 20 pass
-Minimum   1 to 21  Seed 12 stops the same way. The other 20 pass
+Minimum   1 to 22  Seeds 12 and 20 stop the same way. The other 20 pass
 ========= ======== ===================================================================
 
 Seeds 3, 5 and 6 of the default build first failed on the two open outcomes
