@@ -55,6 +55,12 @@ DEV_ENABLES      = DEV_COR | DEV_NONFATAL | DEV_FATAL | DEV_UR
 
 CNT_MAX          = 0xFFFF
 
+# The core counts an error when it decides the TLP, a few cycles after the
+# last beat, and the core reset of an upstream link-down discards a TLP not
+# yet decided without a count. A count this close before the fall, or of a
+# request whose UR completion was still queued, may therefore be missing.
+COUNT_SLACK      = 64                            # cycles
+
 # A message of the local writer returns no credit to any port
 NO_CREDIT        = (UPSTREAM, CLS_P, 0, 0)
 
@@ -83,6 +89,7 @@ def err_message(code, requester):
 class BridgeErrors:
     def __init__(self):
         self.counters = {"malformed": 0, "unsupported": 0}
+        self.unsure = {"malformed": 0, "unsupported": 0}
         self.reset()
 
     def reset(self):
@@ -94,6 +101,7 @@ class BridgeErrors:
         self.sec_status = 0
         self.unknown_status = 0                    # bits whose value the specification leaves open
         self.unknown_sec_status = 0
+        self.unknown_dev_status = 0
 
     def count(self, name):
         self.counters[name] = min(self.counters[name] + 1, CNT_MAX)
@@ -128,12 +136,67 @@ class ErrorModel:
         self.local_seq = 0
         self.requesters = {}
         self.keys = {}
+        self.recent = []
 
     def core_reset(self):
+        now = self._now()
+        pending = self.switch.pending
+        for cycle, port, name, expect in self.recent:
+            waiting = expect is not None and any(expect is other for other in pending[expect.egress])
+            if waiting or (now is not None and now - cycle <= COUNT_SLACK):
+                self.bridges[port].unsure[name] += 1
+        self.recent = []
         for bridge in self.bridges:
             bridge.reset()
         self.outstanding = {}
         self.spares = {}
+
+    def _now(self):
+        flush = self.switch.flush
+        return flush._now() if flush is not None else None
+
+    def _counted(self, port, name, outcome):
+        """Keep each count with its cycle and UR completion until it can no longer be undone."""
+        now = self._now()
+        expect = outcome.expect if outcome is not None and outcome.action == "ur" else None
+        self.recent = [entry for entry in self.recent
+                       if now is None or now - entry[0] <= COUNT_SLACK
+                       or (entry[3] is not None and any(entry[3] is other for other in
+                                                        self.switch.pending[entry[3].egress]))]
+        self.recent.append((now, port, name, expect))
+
+    def _ingress_doubt(self, port, name):
+        """Unsupported counts of the ingress that a TLP routed by a doubtful snapshot may add."""
+        flush = self.switch.flush
+        return flush.unsure_ingress[port] if name == "unsupported" and flush is not None else 0
+
+    def counter_range(self, port, name):
+        """Lowest and highest count the core may show for a bridge."""
+        bridge = self.bridges[port]
+        count = bridge.counters[name]
+        return max(count - bridge.unsure[name], 0), min(count + self._ingress_doubt(port, name), CNT_MAX)
+
+    def maybe(self, port, event):
+        """An error the core may or may not see, for a TLP whose routing snapshot is in doubt.
+
+        Its message becomes a spare and its status bits are left open.
+        """
+        bridge = self.bridges[port]
+        serr = bool(self.switch.bridges[port].command & CMD_SERR)
+        enables = bridge.dev_ctl
+        if event == "cpl_drop":
+            bits, code, send = DEV_COR, ERR_COR, enables & DEV_COR
+        elif event == "ur_np":
+            bits, code, send = DEV_UR | DEV_COR, ERR_COR, enables & DEV_UR and enables & DEV_COR
+        else:
+            bits, code, send = DEV_UR | DEV_NONFATAL, ERR_NONFATAL, enables & DEV_UR and (enables & DEV_NONFATAL or serr)
+        bridge.unknown_dev_status |= bits & ~bridge.dev_status
+        if not send:
+            return
+        key = (port, code)
+        self.spares[key] = self.spares.get(key, 0) + 1
+        if code != ERR_COR and serr:
+            bridge.unknown_status |= ST_SYSTEM & ~bridge.status
 
     # -------------------------------------------------------------------------
     # Decisions of the switch model
@@ -147,8 +210,10 @@ class ErrorModel:
                      "cpl_dropped": "cpl_drop"}.get(reason)
             if event is not None:
                 self.event(port, event)
+                self._counted(port, "malformed" if event in ("malformed", "overflow") else "unsupported", outcome)
         elif outcome.action == "ur":
             self.event(port, "ur_np")
+            self._counted(port, "unsupported", outcome)
         elif outcome.action == "forward" and hdr.ep:
             self.event(port, "poisoned_cpl" if hdr.cls == CLS_CPL else "poisoned")
         elif outcome.action == "local" and hdr.kind in ("cfg0", "cfg1") and outcome.expect is not None:
@@ -276,6 +341,7 @@ class ErrorModel:
             writable = DEV_ENABLES & lanes
             bridge.dev_ctl = (bridge.dev_ctl & ~writable) | (value & writable)
             bridge.dev_status &= ~upper
+            bridge.unknown_dev_status &= ~upper
 
     def read(self, index, register, value, mask):
         """Add the error bits to a predicted read value and mask."""
@@ -290,12 +356,12 @@ class ErrorModel:
             known = (BC_PARITY | BC_SERR) << 16
             return (value & ~known) | (bridge.bridge_ctl << 16), mask | known
         if register == REG_DEV_CTL:
-            known = 0xFFFF_0000 | DEV_ENABLES
-            return (value & ~known) | (bridge.dev_status << 16) | bridge.dev_ctl, mask | known
-        if register == REG_CNT_MALFORM:
-            return bridge.counters["malformed"], 0xFFFF_FFFF
-        if register == REG_CNT_UNSUPP:
-            return bridge.counters["unsupported"], 0xFFFF_FFFF
+            known = (0xFFFF_0000 & ~(bridge.unknown_dev_status << 16)) | DEV_ENABLES
+            return (value & ~known) | (bridge.dev_status << 16 & known) | bridge.dev_ctl, mask | known
+        if register in (REG_CNT_MALFORM, REG_CNT_UNSUPP):
+            name = "malformed" if register == REG_CNT_MALFORM else "unsupported"
+            doubt = bridge.unsure[name] or self._ingress_doubt(index, name)
+            return bridge.counters[name], 0xFFFF_0000 if doubt else 0xFFFF_FFFF
         return value, mask
 
     # -------------------------------------------------------------------------
