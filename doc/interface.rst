@@ -198,13 +198,15 @@ Port      Posted (H / D)   Non-posted       Completion
 Limits grow by two mechanisms. Credits of every TLP received on port n are
 returned to port n when the TLP leaves the store: when it has been transmitted,
 dropped, or answered by the switch. The posted and completion classes of ports
-1 to 4 also grow from a shared pool. Each such class is judged once every 288
-cycles. When the partner's received header count has reached the limit sent
-in the first UpdateFC acknowledged after the previous judgement (the InitFC
-value at first), the header window doubles, in steps of one header and 32 data
-credits, up to the cap of 160 cells (9 headers and 288 data credits) and while
-the pool of 11 steps has room. Credits granted are never withdrawn. Port 0 and
-the non-posted classes never grow.
+1 to 4 also grow from a shared pool of 12 steps, each of one header and 32
+data credits, up to a cap of 9 headers and 288 data credits per class. A class
+grows when its partner reaches the limit it was sent within 288 cycles of the
+UpdateFC, or holds no credit at all. The pool is shared evenly among the
+classes stalled lately, and while the pool is empty a class above its share
+gives back one step for each of its departing TLPs of 32 data credits, whose
+return is then withheld from its limit (design specification, section 5.2).
+Credits granted are never withdrawn. Port 0 and the non-posted classes never
+grow.
 
 An UpdateFC is requested at least every 18,000 cycles (30 us) for every class,
 also when nothing changed.
@@ -341,7 +343,9 @@ ports 1 to 4 are not ordered against a configuration write on port 0. They see
 the write once it has taken effect, which is before its completion is sent. A TLP is never sent back
 out of the port it arrived on.
 
-Memory requests are routed by address as the following table shows. A
+Memory requests are routed by address as the following table shows.
+AtomicOp requests (FetchAdd, Swap and CAS) are routed as memory requests,
+although Device Capabilities 2 reports no AtomicOp routing support. A
 bridge's window is its memory window (32-bit) or its prefetchable window
 (64-bit), a window being open when its base is not above its limit. Requests
 arriving at port 0 need the upstream bridge's Memory Space Enable, and the

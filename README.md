@@ -119,61 +119,88 @@ make test
 make elab
 make test BUILD="-GHOTPLUG_EN=0 -GINTX_EN=0"
 make test TESTS=test_rc_enum SEED=11
+make coverage
+make formal
 make mutants
 make model
 make size
 make synth
+make pnr
+make gate-reset
+make gate-test
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on the default build and on
 the minimum build (`HOTPLUG_EN=0`, `INTX_EN=0`), compiles the register
 header with gcc, and checks every RTL file with `verible-verilog-format
 --verify` and the flags of `syn/verible.flags`, failing on any file that
-differs or does not parse. Every waiver is in
-`syn/lint_waivers.vlt` or beside its line, with its reason. `make test` runs
-every unit and top-level test and the reference model's self-checks through
-pytest. `BUILD` passes parameters to the Verilator build, `TESTS` selects
-cocotb tests or modules by name and `SEED` fixes the random seed (default 1).
+differs or does not parse. Every waiver is in `syn/lint_waivers.vlt` or
+beside its line, with its reason.
+
+`make test` runs every top-level test through pytest and, beside them, the
+unit testbenches and the reference model's self-checks. `BUILD` passes
+parameters to the Verilator build, `TESTS` selects top-level cocotb tests or
+modules by name (the unit testbenches are then left out) and `SEED` fixes the
+random seed (default 1). A test case listed in `dv/known_failures.txt` still
+runs, and its failure is reported as an expected failure (pytest's xfailed)
+with its reason; each is a known issue below. `make test-minimum` runs, on the
+minimum build, the top-level modules whose behaviour depends on the build
+(`test_cfg_space`, `test_hotplug`, `test_intx`, `test_rc_enum`).
+
 `make elab` reads both builds into Yosys with the behavioural RAM model and
 fails on any latch, combinational loop, undriven or multiply driven net, or
-initial value. `make mutants` applies the deliberate test bugs of
-`mutants/mutants.tsv` for the units listed in `mutants/enabled.txt`, each to
-its own copy of `rtl/`, and fails unless its test kills every one, apart from
-at most two rows proved equivalent or waived with their reason in
-`mutants/waived.tsv`. A build error or a wall-clock time-out
-does not count as a kill. A test case listed in `dv/known_failures.txt`
-still runs, and its failure is reported as an expected failure (pytest's
-xfailed) with its reason; each is a known issue below. `make model` runs the
-ordering models under `model/`, needs Debian's `rumur` package
-(`apt-get install rumur`), and is not part of CI. `make size` prints the
-hierarchical cell and flop count of every unit for both builds (Yosys generic
-cells, macros as black boxes). `make synth` runs OpenROAD-flow-scripts on ASAP7 at
-600 MHz (`syn/config.mk`, `syn/constraints.sdc`) through the floorplan stage
-for both builds, with all payload in fakeram7 macros, and prints the standard
-cell count, the macro list and the worst setup slack at the slow corner,
-after the `make size` table of that build. It needs `FLOW_HOME`, takes about
-20 minutes per build, and is not part of CI.
+initial value.
+
+`make coverage` runs `make test` and `make test-minimum` with Verilator line,
+branch and cover-point coverage (`COVERAGE=1`), merges the data and prints
+line and branch figures per unit. It fails below 90% of lines or branches,
+on a cover point of `dv/cover/csw_cover.sv` never hit, on missing data and on
+a failing test, so it also serves as the test run of both builds. Every
+exclusion is listed with its reason in `dv/coverage/exclusions.txt`.
+
+`make formal` runs the SymbiYosys proofs of `formal/` (store cell
+conservation, queue ordering and posted progress at two ports) and fails on
+any result other than a pass. `make mutants` applies the deliberate test bugs
+of `mutants/mutants.tsv` for the units listed in `mutants/enabled.txt`, each
+to its own copy of `rtl/`, and fails unless its test kills every one, apart
+from at most two rows proved equivalent or waived with their reason in
+`mutants/waived.tsv`. A build error or a wall-clock time-out does not count
+as a kill.
+
+`make model` runs the ordering models under `model/`, needs Debian's `rumur`
+package (`apt-get install rumur`), and is not part of CI. `make size` prints
+the hierarchical cell and flop count of every unit for both builds (Yosys
+generic cells, macros as black boxes). `make synth` runs
+OpenROAD-flow-scripts on ASAP7 at 600 MHz (`syn/config.mk`,
+`syn/constraints.sdc`) through the floorplan stage for both builds, with all
+payload in fakeram7 macros, and prints the standard cell count, the macro
+list and the worst setup slack at the slow corner. `make pnr` lays out every
+unit of the default build alone from the same config and SDC (section 4.2).
+`make gate-reset` and `make gate-test` simulate the synthesized netlist of the
+default build in Icarus Verilog with the platform's cell models and the macro
+models of `dv/gate/`. `make size`, `make synth`, `make pnr` and the gate-level
+targets need `FLOW_HOME` and are not part of CI.
 
 CI runs `.ci/run`, which installs the Python packages of
-`dv/requirements.txt` and runs `make lint test test-minimum elab mutants`.
-`make test-minimum` is `make test BUILD="-GHOTPLUG_EN=0 -GINTX_EN=0"`, the
-whole suite on the minimum build.
+`dv/requirements.txt` and runs `make lint elab coverage formal mutants`.
 
 The tools used are listed in the following table.
 
-| Tool                | Version  | Used by                 |
-|---------------------|----------|-------------------------|
-| Verilator           | 5.052    | lint, test, mutants     |
-| slang               | 11.0     | lint, elab              |
-| Yosys with slang    | 0.69     | elab                    |
-| SymbiYosys          | 0.68     | mutants (equivalence)   |
-| Python              | 3.11     | test, mutants           |
-| cocotb              | 2.1      | test, mutants           |
-| cocotbext-pcie      | 0.2.16   | test, mutants           |
-| pytest              | 9        | test, mutants           |
-| gcc                 | 12       | lint (register header)  |
-| Verible             | head, built 2026-06 | lint (format) |
-| rumur               | packaged | model                   |
+| Tool                      | Version  | Used by                                 |
+|---------------------------|----------|-----------------------------------------|
+| Verilator                 | 5.052    | lint, test, coverage, mutants           |
+| slang                     | 11.0     | lint, elab                              |
+| Yosys with slang          | 0.69     | elab, formal, size                      |
+| SymbiYosys                | 0.68     | formal, mutants (equivalence)           |
+| Python                    | 3.11     | test, coverage, mutants, gate-level     |
+| cocotb                    | 2.1      | test, coverage, mutants, gate-level     |
+| cocotbext-pcie            | 0.2.16   | test, coverage, mutants                 |
+| pytest                    | 9        | test, coverage, mutants                 |
+| gcc                       | 12       | lint (register header)                  |
+| Verible                   | head, built 2026-06 | lint (format)                |
+| OpenROAD-flow-scripts     | 26Q2     | synth, pnr, gate-level netlist          |
+| Icarus Verilog            | 13.0     | gate-level                              |
+| rumur                     | packaged | model                                   |
 
 ## 4. Measured Results
 
