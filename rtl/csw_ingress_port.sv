@@ -441,19 +441,31 @@ module csw_ingress_port
     end
   end
 
+  // The TLP in progress is control state, so it is reset although every field
+  // is loaded at its parse. A netlist started from X otherwise carries an
+  // unknown count into the length check until the port's first TLP.
   always_ff @(posedge i_clk) begin
-    if (parse) begin
-      cur_slot_r     <= alloc_ptr_r;
-      cur_keep_r     <= consume && !info.bad && !bc_none;
-      cur_cell_lim_r <= implied_cells;
-      cur_implied_r  <= implied_dw;
-    end
-    if (p1_go) begin
-      cur_dw_r <= dw_now;
-      if (resolve && (cell_idx != CELL_CNT_W'(CNT_MAX))) begin
-        cur_cells_r <= cell_idx + 1'b1;
-      end else begin
-        cur_cells_r <= cell_idx;
+    if (!i_rst_n) begin
+      cur_slot_r     <= '0;
+      cur_keep_r     <= 1'b0;
+      cur_cell_lim_r <= '0;
+      cur_implied_r  <= '0;
+      cur_dw_r       <= '0;
+      cur_cells_r    <= '0;
+    end else begin
+      if (parse) begin
+        cur_slot_r     <= alloc_ptr_r;
+        cur_keep_r     <= consume && !info.bad && !bc_none;
+        cur_cell_lim_r <= implied_cells;
+        cur_implied_r  <= implied_dw;
+      end
+      if (p1_go) begin
+        cur_dw_r <= dw_now;
+        if (resolve && (cell_idx != CELL_CNT_W'(CNT_MAX))) begin
+          cur_cells_r <= cell_idx + 1'b1;
+        end else begin
+          cur_cells_r <= cell_idx;
+        end
       end
     end
   end
