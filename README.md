@@ -256,91 +256,24 @@ section 10). The minimum build differs in `csw_svc` (75 cells, 24 flops) and
 
 ## 5. Known Issues
 
-Each line is an open item with its reason. A release needs all features and
-no known data corruption or hang.
+Each line is an open item and its reason. No known issue is a data
+corruption or a hang.
 
-- The store holds 32 KiB, not the 16 KiB of the requirements. With the
-  240-cycle credit loop and the base specification's minimum advertisement on
-  every port, the two throughput targets need about 760 cells of 32 bytes from
-  link-up, and 16 KiB is 512 cells (design review record, DR-12).
-- The default build is 70,278 cells in the hierarchical count of `make size`
-  and 116,364 standard cells in `make synth`, against the 45,000-cell target,
-  and it keeps 16,968 flops against the release budget of 14,000. The misses
-  by unit are the ingress (26,050 against 10,000: three decoders of about
-  2,400 to 2,800 cells that compare the windows of four or five bridges at
-  full width, and cell buffers of 3,274 flops that the registered ready and
-  the link rates need), the egress (10,872 against 7,500: two 256-bit skid
-  cells and the output register per port), flow control (7,830 against
-  3,000: partner counters of 40 bits per class, and growth judged for eight
-  classes at once with share and reclaim, about 2,000), the queue (6,714
-  against 4,000: whole head descriptors and posted counts), the error unit
-  (2,303 against 1,500: the 18 sticky 16-bit counters fixed by the register
-  map and the local writer) and the store (10,597 against 10,000). The flow's
-  count is higher than the hierarchical one because flops with enables and
-  multiplexers take two or three ASAP7 cells and ABC adds fanout buffers.
-  Pooling the cell buffers and slot tables of each pair (about 1,400 flops)
-  is the largest lever left.
-- The minimum build is 2.0% smaller than the default build in the
-  hierarchical count and 0.2% smaller in the flow's, against the 15% target
-  (table above). The hot-plug and INTx logic
-  that it removes is about 1,300 cells (design review record, DR-13).
-  Nothing was padded to reach the figure.
-- Both ports of a pair offering one-beat TLPs back to back over 5,000 cycles
-  are taken at 0.056 writes or 0.032 reads per cycle against 0.9
-  (`test_pair_rate_writes_ports12`, `_ports34`, `test_pair_rate_reads_ports12`,
-  `_ports34`, listed known failures). The credit windows of ports 1 to 4 (at
-  most 9 posted and 4 non-posted headers over a loop of about 250 to 280
-  cycles) set this rate, not the shared decoder, which takes both windows
-  offered at once at 1.05 TLPs per cycle.
-- Port 0 writing at 126 Gb/s to both ports of one pair, which is both links'
-  full rate, has 0 posted credit stalls at seed 1, but 32 stall cycles in
-  30,000 at seed 3, where gaps inside TLPs on the pair build a backlog that
-  lengthens the credit loop. No credit return is lost.
-- A broadcast waiting for the replication reserve holds port 0, and holds
-  back the flush of a port whose link falls meanwhile, for as long as a port
-  holding an earlier copy withholds posted credits (interface specification,
-  section 11.6).
-- Credit growth covers link loops of up to about 280 cycles with its deadline,
-  and a longer loop grows only when the whole window is spent. A class above
-  its share gives steps back only through returns of 32 data credits, so
-  completion steps grown by reads that have ended are never taken back
-  (design specification, section 12).
-- Port k does not compare its own bridge's windows. A request to a window
-  that software has placed outside the upstream bridge's windows leaves
-  upstream instead of being unsupported (interface specification, section
-  6.1).
-- The mutant table holds 27 rows: three rows left it because their lines are
-  gone (M29 and M41 in the rewritten growth logic, M39 in the head free that
-  left the egress read port), and no new draw has been made. `csw_svc` has no
-  row, because the rows were drawn before the unit existed.
-- Mutant M52, the reset value of the queue's read starvation flag, survives
-  and is waived with its reason in `mutants/waived.tsv`. No list has a read
-  pending in the first cycle after reset, so no test can observe it, but the
-  equivalence is not proved.
-- The ordering models were not rerun after this release's changes. The
-  ordering pipeline model follows the queue before its stamp stage: it
-  applies an accepted enqueue's stamp, RAM write and eligibility in the
-  accept cycle, and it leaves out partner credits to stay under five minutes.
-  The stamp stage rests on the queue's assertions and unit tests.
-- The cell conservation assertion of the store is written to be checkable at
-  two ports and four cells, but no SymbiYosys proof runs yet.
-- `make pnr`, `make coverage` and `make formal` do not exist yet.
-- The constrained-random test (`test_random`) runs seed 1 in CI, and seeds
-  1 to 10 passed outside CI. It has no messages, resets, upstream link-down,
-  AtomicOps or digests yet.
-- The flush drains about one TLP every two to three cycles, and a request's
-  UR completion is written by the one local writer, at least three cycles
-  each. No rate is specified for the flush.
-- `rtl/csw_ingress_port.sv` holds about 700 lines of logic with its port
-  list, above the split at about 600 lines that the house style sets. The
-  intake, credits, TLP tracking and slot table of one port share its
-  registers closely, and it was not split further.
-- Verible wraps many assertions at the brackets of `$past` and `$stable`,
-  which reads worse than the hand layout it replaced. Its output stands.
-- `.ci/run` took 23 minutes on a clean clone on 8 cores with an empty HOME
-  (lint 12 s, test 536 s, test-minimum 363 s, elab 9 s, mutants 436 s),
-  above the ten-minute aim. `make test-minimum` runs the whole suite again,
-  and the top-level modules for the DMA write rates, the paired ports, the
-  ordering cases, the configuration space, error reporting and link-down
-  take most of the test time. A machine with 2 cores takes several times as
-  long.
+- Store of 32 KiB, not 16 KiB: the two throughput targets need about 760 cells of 32 bytes over the 240-cycle credit loop (design review record, DR-12).
+- Area: 70,307 cells (`make size`) and 116,364 standard cells (`make synth`) against 45,000, because three full-width window decoders, the cell buffers the link rates need, two skid cells per egress and 40-bit partner counters exceed their shares (design specification, section 10).
+- Flops: 16,976 against the release budget of 14,000 (`make size`), for the same reasons; pooling each pair's cell buffers and slot tables (about 1,400 flops) is the largest lever left.
+- Minimum build 2.0% smaller (`make size`) and 0.2% (`make synth`) against 15%, because the hot-plug and INTx logic it removes is only about 1,400 cells (DR-13).
+- Both ports of a pair offering one-beat TLPs back to back are taken at 0.056 writes or 0.032 reads per cycle against 0.9 (`test_pair_rate_*`, listed failures), because the downstream credit windows over the credit loop set the rate.
+- Port 0 writing at full rate to both ports of one pair stalls for posted credits for 6 and 18 cycles in 30,000 at seeds 2 and 4 (0 at seed 1), because gaps inside TLPs on the pair lengthen the credit loop.
+- A broadcast waiting for the replication reserve holds port 0 while a port holding an earlier copy withholds posted credits, because copies are ordered as posted TLPs of port 0 (interface specification, section 11.6).
+- Credit growth meets its deadline for link loops up to about 280 cycles, and completion steps grown for reads that have ended are never taken back, because reclaim needs returns (design specification, section 12).
+- A request from port k to a window outside the upstream bridge's windows leaves upstream instead of getting UR, because port k does not compare its own bridge's windows (interface specification, section 6.1).
+- AtomicOps are routed as memory requests although Device Capabilities 2 reports no AtomicOp routing, because the capability fields were left at zero; the random traffic holds none.
+- The flush drains about one TLP per two to three cycles and writes each UR completion in at least three cycles, because one local writer serves it; no rate is specified.
+- At `SEED=12` and `SEED=20` every top-level module stops at time 0, because an assertion is evaluated on Verilator's random initial state before the testbench's reset takes effect; the testbench start-up was not changed, and the other 20 seeds of 1 to 22 pass `test_random`.
+- Mutant M52 (reset value of the queue's read starvation flag) is waived, not proved equivalent, because no list can have a read pending in the first cycle after reset (`mutants/waived.tsv`).
+- The queue ordering proof is bounded at depth 9, and posted progress is proved in cycles with launch room only, because the unbounded ordering proof and the room bound did not converge (verification plan, section 8).
+- The store proof at four cells exercises only writer 0 and no list RAM write, and the eight-cell check is bounded at 14 cycles (verification plan, section 8.1).
+- The ordering models were not rerun after the read-path, queue split and reset changes; the pipeline model predates the queue's stamp stage (ordering model report).
+- `rtl/csw_ingress_port.sv` holds about 700 lines of logic, above the 600-line split, because the port's intake, credits, TLP tracking and slot table share registers closely.
+- Verible wraps many assertions at the brackets of `$past` and `$stable`, which reads worse than hand layout; its output stands because `make lint` checks it.
