@@ -935,40 +935,39 @@ Length, which saturates the ingress dword count, by
 7.3 Results
 -----------
 
-The figures below were measured with the steps of ``make coverage``, run as
-``make test COVERAGE=1`` (the whole default suite with the unit testbenches,
-185 top-level cases, the four known failures of ``dv/known_failures.txt``
-among them and no other failure) followed by the minimum build on ``test_hotplug``,
-``test_intx``, ``test_cfg_space``, ``test_pm_msgs`` and ``test_rc_enum``, and
-``make coverage-report``. Seed 1 was used throughout. They are listed in the
-following table, with the figures before exclusions beside them.
+The figures below were printed by ``make coverage`` in ``.ci/run`` on a clean
+clone with seed 1: the whole default suite (25 top-level modules with the
+four known failures of ``dv/known_failures.txt`` as expected failures, and
+103 unit testbench and model cases) and the four modules of
+``make test-minimum``, merged. The report was then run again on the same
+data with the exclusion of the ordering property helper added (section 7.1).
+The figures are listed in the following table.
 
-============== ================= ================= ================= =================
-Unit           Lines             Branches          Lines before      Branches before
-                                                   exclusions        exclusions
-============== ================= ================= ================= =================
-csw_ingress    733/733  100.0%   274/274  100.0%   733/736   99.6%   274/274  100.0%
-csw_store      384/384  100.0%   152/152  100.0%   384/391   98.2%   152/160   95.0%
-csw_queue      357/357  100.0%   119/119  100.0%   357/359   99.4%   119/122   97.5%
-csw_fc         269/269  100.0%   104/104  100.0%   269/321   83.8%   104/114   91.2%
-csw_egress     270/270  100.0%   134/134  100.0%   270/273   98.9%   134/136   98.5%
-csw_cfg        132/132  100.0%    54/54   100.0%   132/219   60.3%    54/56    96.4%
-csw_err        269/269  100.0%   106/106  100.0%   269/270   99.6%   106/106  100.0%
-csw_svc        181/181  100.0%    46/46   100.0%   181/181  100.0%    46/46   100.0%
-csw_rst         17/17   100.0%     6/6    100.0%    17/17   100.0%     6/6    100.0%
-csw_pkg          4/4    100.0%     0/0       --      4/4    100.0%     0/0       --
-csw_ram_sp       9/9    100.0%     4/4    100.0%     9/9    100.0%     4/4    100.0%
-csw_sync         7/7    100.0%     2/2    100.0%     7/7    100.0%     2/2    100.0%
-Total          2632/2632 100.0%  1001/1001 100.0%  2632/2787 94.4%   1001/1026 97.6%
-============== ================= ================= ================= =================
+============== ================= =================
+Unit           Lines             Branches
+============== ================= =================
+csw_ingress    741/741   100.0%  276/276   100.0%
+csw_store      384/384   100.0%  152/152   100.0%
+csw_queue      373/373   100.0%  120/120   100.0%
+csw_fc         269/269   100.0%  104/104   100.0%
+csw_egress     275/275   100.0%  136/136   100.0%
+csw_cfg        132/132   100.0%   54/54    100.0%
+csw_err        269/269   100.0%  106/106   100.0%
+csw_svc        181/181   100.0%   46/46    100.0%
+csw_rst         17/17    100.0%    6/6     100.0%
+csw_pkg          4/4     100.0%    0/0        --
+csw_ram_sp       9/9     100.0%    4/4     100.0%
+csw_sync         7/7     100.0%    2/2     100.0%
+Total          2661/2661 100.0%  1006/1006 100.0%
+============== ================= =================
 
 ``csw_top`` holds only instances and continuous assignments, which carry no
-line points in Verilator. Every one of the 63 cover points of section 7.2 was
-hit. The fewest hits were one for ``c_reset_hot_reset``, two each for
-``c_down_p1_cpl`` and ``c_down_p3_cpl`` and three for
-``c_reset_up_link_down``, so these depend on the timing of the reset and
-link-down tests under their random delays. The line and branch points excluded are listed with their reasons in
-``dv/coverage/exclusions.txt``.
+line points in Verilator. The report excluded 104 line points and 26 branch
+points, each listed with its reason in ``dv/coverage/exclusions.txt``. Every
+one of the 63 cover points of section 7.2 was hit. The fewest hits were one
+for ``c_reset_hot_reset``, two for ``c_down_p3_cpl``, four for
+``c_down_p1_cpl`` and five for ``c_reset_up_link_down``, so these depend on the timing of the reset and
+link-down tests under their random delays.
 
 8. Formal Proofs
 ================
