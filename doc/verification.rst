@@ -1336,30 +1336,37 @@ high.
 9.4 Results
 -----------
 
-The netlist of the default build has 116,364 standard cells, of which 16,847
+The netlist of the default build has 116,743 standard cells, of which 16,847
 are flops, and 20 macros (four ``fakeram7_256x256`` and sixteen
-``fakeram7_256x32``). Icarus builds it in 10 to 30 seconds and runs 16 to 28
+``fakeram7_256x32``). Icarus builds it in 10 to 30 seconds and runs about 30
 cycles per second. The results are listed in the following table, with wall
 times measured on a shared machine of 8 cores.
 
 ==================== ========================================== ======= ========== ======
 Target               Run                                        Cycles  Wall time  Result
 ==================== ========================================== ======= ========== ======
-``make gate-reset``  76 control outputs, 8 reset edges and      2,008   1.5-3 min  fail
+``make gate-reset``  76 control outputs, 8 reset edges and      2,008   60 s       pass
                      2,000 cycles
-``make gate-test``   ``test_posted_raw_back_to_back``, seed 1,  15,148  12-16 min  pass
+``make gate-test``   ``test_posted_raw_back_to_back``, seed 1,  15,140  451 s      pass
                      649 TLPs checked by the scoreboards
 ==================== ========================================== ======= ========== ======
 
 Every control output is known from the first reset edge on and obeys the
-reset values of the interface specification, section 5.1. After the release,
-``tx_eop`` of every port is unknown in every cycle, from the first edge that
-samples ``i_rst_n`` high.
-The egress reader (``csw_egress_reader``) loads its output end marker in
-every cycle without a beat, and then takes it from the link RAM's read data,
-which is unknown after a cycle without a read. The other 71 outputs stay
-known. In ``make gate-test`` the end marker is read only with ``tx_valid``,
-and no output is unknown where the monitor checks it.
+reset values of the interface specification, section 5.1, and none is
+unknown in the 2,000 cycles after the release. The first runs found two
+faults, both fixed in the RTL.
+
+* ``tx_eop`` of every port was unknown after the release. The egress reader
+  (``csw_egress_reader``) loaded its output end marker in every cycle without
+  a beat, from the link RAM's read data, which is unknown after a cycle
+  without a read. The marker is now loaded only with a beat.
+* ``rx_ready`` of port 0 became unknown after about 5,860 cycles of
+  ``make gate-test``. The length check of port 2 read its dword count from
+  the port's TLP-in-progress registers, which had no reset and were never
+  loaded before the port's first TLP, and the netlist's adder passed the
+  unknown bits on although the parse cycle selects zero in the RTL. The
+  unknown value then spread through the decode to the shared units. The
+  TLP-in-progress registers are control state and are now reset.
 
 10. Planned Tests
 =================
