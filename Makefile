@@ -44,7 +44,7 @@ ELAB_TARGETS   := $(addprefix elab-,$(BUILDS))
 .PHONY: help lint lint-regs lint-format test test-minimum elab model mutants clean $(LINT_TARGETS) $(ELAB_TARGETS)
 
 help:
-	@echo "targets: lint test test-minimum elab model mutants size synth clean"
+	@echo "targets: lint test test-minimum elab model mutants size synth pnr clean"
 	@echo "test options: BUILD=\"-GHOTPLUG_EN=0 -GINTX_EN=0\" TESTS=<name>[,<name>] SEED=<n>"
 
 # =============================================================================
@@ -154,6 +154,47 @@ $(SYNTH_TARGETS): synth-%: size-%
 	  $(SYNTH_DIR)/$*/reports/asap7/$(TOP)/base/synth_stat.txt
 	@sed -n 's/^worst slack max /synth $*: worst setup slack at WC after floorplan /p' \
 	  $(SYNTH_DIR)/$*/reports/asap7/$(TOP)/base/2_floorplan_final.rpt
+
+# =============================================================================
+# Layout
+# =============================================================================
+
+# The default build is too large to route on one machine, so every unit of
+# csw_top is laid out alone, one per distinct parameter set, from the same
+# config and SDC. Each entry is the module and then its parameters.
+PNR_DIR          := build/pnr
+PNR_CORES        ?= 3
+
+PNR_rst          := csw_rst
+PNR_svc          := csw_svc      HOTPLUG_EN 1 INTX_EN 1
+PNR_err          := csw_err
+PNR_cfg          := csw_cfg      HOTPLUG_EN 1 INTX_EN 1
+PNR_fc           := csw_fc
+PNR_queue        := csw_queue
+PNR_store        := csw_store
+PNR_egress_up    := csw_egress   PORT_ID 0 BEAT_DW 8
+PNR_egress_dn    := csw_egress   PORT_ID 1 BEAT_DW 4
+PNR_ingress_up   := csw_ingress  PORT_ID 0 MEMBERS 1 BEAT_DW 8
+PNR_ingress_pair := csw_ingress  PORT_ID 1 MEMBERS 2 BEAT_DW 4
+
+PNR_UNITS        := rst svc err cfg fc queue store egress_up egress_dn ingress_up ingress_pair
+PNR_TARGETS      := $(addprefix pnr-,$(PNR_UNITS))
+
+.PHONY: pnr $(PNR_TARGETS)
+
+pnr: $(PNR_TARGETS)
+
+$(PNR_TARGETS): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr $*: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_DIR)/$*
+	@echo "pnr $*: $(strip $(PNR_$*)), log in $(PNR_DIR)/$*/flow.log"
+	@cd $(PNR_DIR)/$* && TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/$(SYNTH_CONFIG) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
+	  DESIGN_NAME=$(firstword $(PNR_$*)) DESIGN_NICKNAME=csw_$* \
+	  VERILOG_TOP_PARAMS="$(wordlist 2,$(words $(PNR_$*)),$(PNR_$*))" \
+	  NUM_CORES=$(PNR_CORES) finish >$(CURDIR)/$(PNR_DIR)/$*/flow.log 2>&1 \
+	  || { tail -20 $(CURDIR)/$(PNR_DIR)/$*/flow.log; echo "pnr $*: flow failed"; exit 1; }
+	@bash syn/pnr_check.sh $(PNR_DIR)/$* csw_$*
 
 # =============================================================================
 # Ordering models, outside CI

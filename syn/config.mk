@@ -10,8 +10,9 @@ RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 # =============================================================================
 
 export PLATFORM            = asap7
-export DESIGN_NAME         = csw_top
-export DESIGN_NICKNAME     = csw_top
+# The layout of one unit sets DESIGN_NAME and VERILOG_TOP_PARAMS from make
+export DESIGN_NAME        ?= csw_top
+export DESIGN_NICKNAME    ?= $(DESIGN_NAME)
 
 export VERILOG_FILES       = $(addprefix $(RTL_DIR)/,$(filter %.sv,$(file < $(RTL_DIR)/csw.f)))
 export VERILOG_DEFINES    += -DCSW_ASAP7_MACROS
