@@ -55,3 +55,9 @@ export PLACE_DENSITY       = 0.60
 # A halo of 2 um left a channel between macros that the power grid could not
 # strap (PDN-0179) in the default build, so the macros are kept 5 um apart
 export MACRO_PLACE_HALO    = 5 5
+
+# A unit laid out alone has far more ports for its area than the whole
+# design (csw_err needs 1,686 pins on a 144 um edge), so pins use two layer
+# pairs
+export IO_PLACER_H         = M4 M6
+export IO_PLACER_V         = M5 M7
