@@ -1919,3 +1919,121 @@ The following limitations of the design as built are known.
 * The upstream bridge's Signaled System Error is not set when it forwards an
   ERR_NONFATAL or ERR_FATAL from below; the interface specification does not
   ask for it.
+
+13. Layout
+==========
+
+The default build maps to about 116,000 ASAP7 standard cells, and a layout
+of 60,000 cells already needs about 18 GB to route, so the whole design is
+not laid out. ``make pnr`` lays out every unit of ``csw_top`` alone with the
+stock OpenROAD flow on ASAP7 at 600 MHz, from the same ``syn/config.mk`` and
+``syn/constraints.sdc`` that ``make synth`` uses for the whole design. Each
+distinct parameter set of an instance is one layout, and a unit that holds
+fakeram macros is laid out with them. The Makefile holds the table of units
+and passes the module name and its parameters to the flow as
+``DESIGN_NAME`` and ``VERILOG_TOP_PARAMS``.
+
+13.1 Units
+----------
+
+The layouts are listed in the following table. The instances at ports 3
+and 4 of the ingress pair, and the egress instances at ports 2 to 4, differ
+from the laid-out one only in constants, so they are not laid out again. The
+minimum build (``HOTPLUG_EN=0``, ``INTX_EN=0``) is not laid out, because its
+units are subsets of the default build's.
+
+==================== =============== ================================= =================================
+Target               Module          Parameters                        Instances
+==================== =============== ================================= =================================
+``pnr-rst``          ``csw_rst``     default                           ``u_rst``
+``pnr-svc``          ``csw_svc``     ``HOTPLUG_EN=1 INTX_EN=1``        ``u_svc``
+``pnr-err``          ``csw_err``     default                           ``u_err``
+``pnr-cfg``          ``csw_cfg``     ``HOTPLUG_EN=1 INTX_EN=1``        ``u_cfg``
+``pnr-fc``           ``csw_fc``      default                           ``u_fc``
+``pnr-queue``        ``csw_queue``   default                           ``u_queue``
+``pnr-store``        ``csw_store``   default                           ``u_store``
+``pnr-egress_up``    ``csw_egress``  ``PORT_ID=0 BEAT_DW=8``           ``u_egress_up``
+``pnr-egress_dn``    ``csw_egress``  ``PORT_ID=1 BEAT_DW=4``           ``g_egress_dn[1]`` to ``[4]``
+``pnr-ingress_up``   ``csw_ingress`` ``PORT_ID=0 MEMBERS=1 BEAT_DW=8`` ``u_ingress_up``
+``pnr-ingress_pair`` ``csw_ingress`` ``PORT_ID=1 MEMBERS=2 BEAT_DW=4`` ``g_ingress_pair[1]`` and ``[3]``
+==================== =============== ================================= =================================
+
+The macros are laid out with their units: 4 fakeram7_256x256 and 8
+fakeram7_256x32 in ``csw_store``, and 4 fakeram7_256x32 in ``csw_queue``.
+
+13.2 Constraints
+----------------
+
+Every unit has ``i_clk`` and ``i_rst_n``, so the one SDC applies to all of
+them. The clock period is 1,667 ps at both corners (WC and BC). Every data
+input has a maximum input delay of 500 ps (30% of the period) and a minimum
+of 0 ps, and every output has the same maximum and minimum output delay.
+
+The port delays are referenced to the clock as it arrives at one flop of the
+unit (``-reference_pin``), not to the ``i_clk`` port. In ``csw_top`` each
+port of a unit meets a flop of another unit on the same clock tree, so its
+data moves one insertion delay after the clock edge at ``i_clk``. Referenced
+to the port instead, the 110 to 130 ps insertion of even the smallest
+unit's tree showed as a hold violation on every input, and hold repair ran
+out of buffers. Before the clock tree is built the reference flop sees the
+ideal clock, so ``make synth`` is unchanged.
+
+A unit alone has far more ports for its area than the whole design
+(``csw_err`` has 1,686 on a 144 um edge), so pins are placed on M4 and M6
+horizontally and on M5 and M7 vertically.
+
+13.3 Pass Criteria
+------------------
+
+``syn/pnr_check.sh`` reads the flow's reports of one unit and fails unless
+every item below holds. A missing report, section or figure is a failure.
+
+* The final report (``6_finish.rpt``) was run with both corners, its worst
+  setup slack over all corners is 0 ps or more, and so is the slack of its
+  worst hold path.
+* The detailed router's last violation count is 0, and its DRC report
+  lists no violation.
+* The router stage finished. It stops with an error when a net is left
+  unrouted, so a finished stage has none.
+
+13.4 Results
+------------
+
+The results of ``make pnr`` are listed in the following table. Setup slack
+is the worst over both corners and was worst at WC in every unit. Hold slack
+is that of the worst hold path, at the corner given. Run time is the sum of
+the flow's steps with three cores on a shared machine, and memory is the
+peak of any one step.
+
+==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== ============
+Target               Cells  Macros Core um2 Util. Setup ps Hold ps  DRC Unrouted Time   Memory Result
+==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== ============
+``pnr-rst``          47     0      7        0.64  +572.8   +13.4 BC 0   0        2 min  0.9 GB pass
+``pnr-svc``          1,693  0      417      0.47  +456.7   +3.3 BC  0   0        10 min 3.3 GB pass
+``pnr-err``          4,462  0      1,006    0.48  +217.9   +0.0 WC  0   0        18 min 2.2 GB pass
+``pnr-cfg``          10,831 0      2,901    0.45  +195.8   +8.5 BC  0   0        23 min 4.0 GB pass
+``pnr-fc``                                                                                     not run
+``pnr-queue``                                                                                  not run
+``pnr-store``        19,924 12     39,661   0.40  -167.9
+``pnr-egress_up``    5,544  0      1,698    0.45  +104.6   +7.0 BC  0   0        16 min 2.6 GB pass
+``pnr-egress_dn``    5,680  0      1,647    0.44  +78.8    +11.8 BC 0   0        23 min 2.6 GB pass
+``pnr-ingress_up``                                                                             not finished
+``pnr-ingress_pair`` 19,247 0      5,769    0.43  +67.5    +13.2 BC 0   0        57 min 6.3 GB pass
+==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== ============
+
+13.5 Not Covered
+----------------
+
+A layout of units checks each unit against the 30% port budget, and leaves
+out what lies between them:
+
+* the wiring of ``csw_top`` between the units, and the top-level floorplan
+  and clock tree,
+* every path between units that does not fit the 30% budget at both ends.
+  ``csw_store`` grants its writers, readers and head frees in the cycle of
+  the request, so its grant outputs depend on its request inputs through the
+  bank scheduler, a path that the budget leaves only 40% of the period for.
+  At floorplan its worst such path (``i_wr_req[2]`` to ``o_head_gnt[4]``)
+  misses by 168 ps at WC, and the whole design, with these paths from flop
+  to flop, meets setup with 179 ps to spare (``make synth``, before
+  placement).
