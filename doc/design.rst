@@ -1959,7 +1959,7 @@ Target               Module          Parameters                        Instances
 ==================== =============== ================================= =================================
 
 The macros are laid out with their units: 4 fakeram7_256x256 and 8
-fakeram7_256x32 in ``csw_store``, and 4 fakeram7_256x32 in ``csw_queue``.
+fakeram7_256x32 in ``csw_store``, and 8 fakeram7_256x32 in ``csw_queue``.
 
 13.2 Constraints
 ----------------
@@ -2000,40 +2000,53 @@ every item below holds. A missing report, section or figure is a failure.
 ------------
 
 The results of ``make pnr`` are listed in the following table. Setup slack
-is the worst over both corners and was worst at WC in every unit. Hold slack
-is that of the worst hold path, at the corner given. Run time is the sum of
-the flow's steps with three cores on a shared machine, and memory is the
-peak of any one step.
+is the worst over both corners, and it was worst at WC in every unit. Hold
+slack is that of the worst hold path, at the corner given. Run time is the
+sum of the flow's steps with three cores on a shared machine, and memory is
+the peak of any one step. The rows of ``csw_fc`` and ``csw_store`` give the
+figures of the last stage reported before the run was stopped, after the
+clock tree for ``csw_fc`` and after synthesis for ``csw_store``, whose macro
+placement had run for over 30 minutes.
 
-==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== ============
+==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== =================
 Target               Cells  Macros Core um2 Util. Setup ps Hold ps  DRC Unrouted Time   Memory Result
-==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== ============
+==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== =================
 ``pnr-rst``          47     0      7        0.64  +572.8   +13.4 BC 0   0        2 min  0.9 GB pass
 ``pnr-svc``          1,693  0      417      0.47  +456.7   +3.3 BC  0   0        10 min 3.3 GB pass
 ``pnr-err``          4,462  0      1,006    0.48  +217.9   +0.0 WC  0   0        18 min 2.2 GB pass
 ``pnr-cfg``          10,831 0      2,901    0.45  +195.8   +8.5 BC  0   0        23 min 4.0 GB pass
-``pnr-fc``                                                                                     not run
-``pnr-queue``                                                                                  not run
-``pnr-store``        19,924 12     39,661   0.40  -167.9
+``pnr-fc``           11,978 0      3,442    0.43  -306.8   +0.1     \-  \-       \-     \-     fail (CTS)
+``pnr-queue``        16,245 8      10,946   0.42  +74.3    +1.7 BC  0   0        27 min 6.1 GB pass
+``pnr-store``        19,924 12     39,661   0.40  -167.9   \-       \-  \-       \-     \-     fail (synthesis)
 ``pnr-egress_up``    5,544  0      1,698    0.45  +104.6   +7.0 BC  0   0        16 min 2.6 GB pass
 ``pnr-egress_dn``    5,680  0      1,647    0.44  +78.8    +11.8 BC 0   0        23 min 2.6 GB pass
-``pnr-ingress_up``                                                                             not finished
+``pnr-ingress_up``   12,758 0      3,697    0.44  +243.1   +0.8 BC  0   0        20 min 4.6 GB pass
 ``pnr-ingress_pair`` 19,247 0      5,769    0.43  +67.5    +13.2 BC 0   0        57 min 6.3 GB pass
-==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== ============
+==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== =================
+
+Nine layouts pass. Two units miss setup on paths that run from an input to
+an output, or from an input through deep logic to a flop, which the 30% port
+budget does not allow for:
+
+* ``csw_store`` grants its writers, readers and head frees in the cycle of
+  the request, so ``o_wr_gnt``, ``o_rd_gnt`` and ``o_head_gnt`` depend on
+  ``i_wr_req``, ``i_rd_req`` and ``i_head_free`` through the bank
+  scheduler. The worst path (``i_wr_req[2]`` to ``o_head_gnt[4]``) misses by
+  168 ps after synthesis, and the free count, which counts the granted pops,
+  by 19 ps.
+* ``csw_fc`` judges credit growth from ``i_cr_hdr`` in the cycle it
+  arrives, and ``o_rx_idle`` depends on that judgement. The path to
+  ``o_rx_idle`` misses by 247 ps after synthesis and by 307 ps after the
+  clock tree, and the paths to the step registers of ``u_pool`` by 50 ps.
+
+In ``csw_top`` these paths start and end at flops of the neighbouring
+units, and the whole design meets setup with 179 ps to spare before
+placement (``make synth``).
 
 13.5 Not Covered
 ----------------
 
-A layout of units checks each unit against the 30% port budget, and leaves
-out what lies between them:
-
-* the wiring of ``csw_top`` between the units, and the top-level floorplan
-  and clock tree,
-* every path between units that does not fit the 30% budget at both ends.
-  ``csw_store`` grants its writers, readers and head frees in the cycle of
-  the request, so its grant outputs depend on its request inputs through the
-  bank scheduler, a path that the budget leaves only 40% of the period for.
-  At floorplan its worst such path (``i_wr_req[2]`` to ``o_head_gnt[4]``)
-  misses by 168 ps at WC, and the whole design, with these paths from flop
-  to flop, meets setup with 179 ps to spare (``make synth``, before
-  placement).
+A layout of units checks each unit against the port budget and leaves out
+what lies between the units: the wiring of ``csw_top``, its floorplan and
+clock tree, and every path between units whose two ends together do not fit
+the budget, such as those of ``csw_store`` and ``csw_fc`` above.
