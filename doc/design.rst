@@ -1931,7 +1931,10 @@ stock OpenROAD flow on ASAP7 at 600 MHz, from the same ``syn/config.mk`` and
 distinct parameter set of an instance is one layout, and a unit that holds
 fakeram macros is laid out with them. The Makefile holds the table of units
 and passes the module name and its parameters to the flow as
-``DESIGN_NAME`` and ``VERILOG_TOP_PARAMS``.
+``DESIGN_NAME`` and ``VERILOG_TOP_PARAMS``. Each unit is also a target of its
+own (``make pnr-queue``), builds under ``build/pnr/<unit>`` with three cores
+(``PNR_CORES``), and ends with the check of section 13.3. ``make -k pnr``
+goes on past a unit that fails.
 
 13.1 Units
 ----------
