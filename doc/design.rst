@@ -2007,8 +2007,8 @@ is the worst over both corners, and it was worst at WC in every unit. Hold
 slack is that of the worst hold path, at the corner given. Run time is the
 sum of the flow's steps with three cores on a shared machine, and memory is
 the peak of any one step. The rows of ``csw_fc`` and ``csw_store`` give the
-figures of the last stage reported before the run was stopped, after the
-clock tree for ``csw_fc`` and after synthesis for ``csw_store``, whose macro
+figures of the last stage reported before the run was stopped, after global
+routing for ``csw_fc`` and after synthesis for ``csw_store``, whose macro
 placement had run for over 30 minutes.
 
 ==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== =================
@@ -2018,7 +2018,7 @@ Target               Cells  Macros Core um2 Util. Setup ps Hold ps  DRC Unrouted
 ``pnr-svc``          1,693  0      417      0.47  +456.7   +3.3 BC  0   0        10 min 3.3 GB pass
 ``pnr-err``          4,462  0      1,006    0.48  +217.9   +0.0 WC  0   0        18 min 2.2 GB pass
 ``pnr-cfg``          10,831 0      2,901    0.45  +195.8   +8.5 BC  0   0        23 min 4.0 GB pass
-``pnr-fc``           11,978 0      3,442    0.43  -306.8   +0.1     \-  \-       \-     \-     fail (CTS)
+``pnr-fc``           11,991 0      3,442    0.43  -330.2   +6.4     \-  \-       \-     \-     fail (route)
 ``pnr-queue``        16,245 8      10,946   0.42  +74.3    +1.7 BC  0   0        27 min 6.1 GB pass
 ``pnr-store``        19,924 12     39,661   0.40  -167.9   \-       \-  \-       \-     \-     fail (synthesis)
 ``pnr-egress_up``    5,544  0      1,698    0.45  +104.6   +7.0 BC  0   0        16 min 2.6 GB pass
@@ -2039,8 +2039,8 @@ budget does not allow for:
   by 19 ps.
 * ``csw_fc`` judges credit growth from ``i_cr_hdr`` in the cycle it
   arrives, and ``o_rx_idle`` depends on that judgement. The path to
-  ``o_rx_idle`` misses by 247 ps after synthesis and by 307 ps after the
-  clock tree, and the paths to the step registers of ``u_pool`` by 50 ps.
+  ``o_rx_idle`` misses by 247 ps after synthesis and by 330 ps after global
+  routing, and the paths to the step registers of ``u_pool`` by 50 ps.
 
 In ``csw_top`` these paths start and end at flops of the neighbouring
 units, and the whole design meets setup with 179 ps to spare before
