@@ -1747,10 +1747,13 @@ and the link rates need. Sharing one decoder per pair of downstream ports
 took the ingress from 29,190 to 26,050 cells. Its flops changed little (7,003
 to 6,961), because the decoders are mostly logic.
 
-Timing is closed in the RTL at 600 MHz. Port inputs arrive with 30% of the
-period as input delay and outputs leave with 30% as output delay, so every
-port input feeds a register through little logic and every output comes from
-a flop. The egress registers ``i_link_up`` before its launch decision, the
+Timing is closed in the RTL at 600 MHz. The ports of ``csw_top`` have 30% of
+the period as input delay and 30% as output delay, so every port input feeds
+a register through little logic and every output comes from a flop. Inside
+the core, the store grants its writers, readers and head frees in the cycle
+of the request, and flow control judges growth from a credit return in the
+cycle it arrives, so those paths cross three units between flops and do not
+fit a budget of 30% at each unit's ports (section 13.4). The egress registers ``i_link_up`` before its launch decision, the
 queue takes enqueues on registered state and stamps them one cycle later, and
 ``i_deq`` only gates register loads. Read data has no register between the
 cell RAM and the egress: the path is the macro's clock to output (0.22 ns), a
