@@ -175,7 +175,7 @@ OpenROAD-flow-scripts on ASAP7 at 600 MHz (`syn/config.mk`,
 `syn/constraints.sdc`) through the floorplan stage for both builds, with all
 payload in fakeram7 macros, and prints the standard cell count, the macro
 list and the worst setup slack at the slow corner. `make pnr` lays out every
-unit of the default build alone from the same config and SDC (section 4.2).
+unit of the default build alone from the same config and SDC (section 4).
 `make gate-reset` and `make gate-test` simulate the synthesized netlist of the
 default build in Icarus Verilog with the platform's cell models and the macro
 models of `dv/gate/`. `make size`, `make synth`, `make pnr` and the gate-level
@@ -219,21 +219,30 @@ test figures are from seed 1.
 | One endpoint writing 512-byte posted writes upstream, share of its link | 95% | 100% (62.1 Gb/s) | `make test` |
 | Four endpoints writing upstream together, share of the upstream link | 95% | 99.5% (123.5 Gb/s) | `make test` |
 | Same run, each port's share of an equal split            | 80%           | 99.8% to 100.2%          | `make test`   |
-| Two ports of one pair each offered 95% of its link, share delivered | 95% | 100% (both pairs), 0 stalls of port 0 | `make test` |
-| Port 0 writing 126 Gb/s to both ports of one pair, posted credit stalls of port 0 in 30,000 cycles | 0 | 0 (also with unroutable writes mixed in) | `make test` |
+| Two ports of one pair each offered 95% of its link, share delivered | 95% | 99.9% to 100.1% (both pairs), 0 stalls of port 0 | `make test` |
+| Port 0 writing 126 Gb/s to both ports of one pair, posted credit stalls of port 0 in 30,000 cycles | 0 | 0 at seed 1 (also with unroutable writes mixed in), 6 and 18 at seeds 2 and 4 | `make test` |
 | Spent downstream window, cycles to an UpdateFC with a grown limit | 1,500 | 8 (posted), 9 (completion), 10 (after a 5,000-cycle hold) | `make test` |
 | Both ports of a pair offering their whole windows at once, TLPs taken per cycle | 0.9 | 1.05 | `make test` |
 | Both ports of a pair offering one-beat TLPs for 5,000 cycles, TLPs taken per cycle | 0.9 | 0.056 (writes), 0.032 (reads), listed known failures | `make test` |
-| Mutants killed                                            | 30, at most 2 waived | 25 of 27 killed, 1 proved equivalent (M06), 1 waived (M52); 27 rows (see known issues) | `make mutants` |
-| Ordering message model                                    | pass          | pass, 2,800,318 states (not rerun after this release's changes) | `make model` |
-| Ordering pipeline model                                   | pass          | pass, 1,455,186 states (not rerun after this release's changes) | `make model` |
-| Cells per unit, hierarchical count, default build         | under 45,000 in all | 70,278 (table below) | `make size` |
-| Same, minimum build                                       | 15% below default | 68,851 (2.0% smaller), 16,765 flops | `make size` |
-| Flops, default build                                      | 14,000        | 16,968                   | `make size`   |
-| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 116,364 | `make synth` |
-| Standard cells, minimum build                             | 15% below default | 116,074 (0.2% smaller) | `make synth` |
-| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +179 ps | `make synth` |
-| Same, minimum build                                       | 0 ps or more  | +193 ps                  | `make synth`  |
+| Mutants killed                                            | 30, at most 2 waived | 28 of 30 killed, 1 proved equivalent (M06), 1 waived (M52) | `make mutants` |
+| Line and branch coverage of both builds' tests, RTL as a whole | 90% each | 100% of 2,661 lines and 1,006 branches after 104 line and 26 branch points excluded with reasons | `make coverage` |
+| Cover points of the verification plan hit                 | every one     | 63 of 63                 | `make coverage` |
+| Store cell conservation and exclusive ownership, 2 ports, 4 cells | proved | proved without a bound (abc pdr); 8 cells bounded at 14 cycles | `make formal` |
+| Queue ordering, 2 ports, 4 cells                          | proved        | bounded at 9 cycles (see known issues) | `make formal` |
+| Posted progress, egress of port 0 and port 1              | proved within a bound | a waiting posted head launches by the fourth cycle with launch room, proved without a bound | `make formal` |
+| Random traffic, seeds 1 to 22 per build                   | pass          | 20 of 22 pass in each build; seeds 12 and 20 stop at time 0 (see known issues) | `make test TESTS=test_random SEED=n` |
+| Ordering message model                                    | pass          | pass, 2,800,318 states (not rerun after the latest RTL changes) | `make model` |
+| Ordering pipeline model                                   | pass          | pass, 1,455,186 states (not rerun after the latest RTL changes) | `make model` |
+| Cells per unit, hierarchical count, default build         | under 45,000 in all | 70,307 (table below) | `make size` |
+| Same, minimum build                                       | 15% below default | 68,880 (2.0% smaller), 16,773 flops | `make size` |
+| Flops, default build                                      | 14,000        | 16,976                   | `make size`   |
+| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 116,743 | `make synth` |
+| Standard cells, minimum build                             | 15% below default | 116,074 (0.6% smaller; measured before the last 379-cell change of the default build and not rerun) | `make synth` |
+| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +253 ps | `make synth` |
+| Same, minimum build                                       | 0 ps or more  | +193 ps (not rerun, as above) | `make synth`  |
+| Layout of every unit alone at 600 MHz: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of 11 pass; `csw_fc` misses setup by 330 ps and `csw_store` by 168 ps (layout table below) | `make pnr` |
+| Synthesized netlist from X in Icarus, control outputs known after reset | every output | 76 of 76 known in the 2,000 cycles after reset | `make gate-reset` |
+| Synthesized netlist, posted writes end to end on all five ports with the scoreboards | pass | pass, 649 TLPs in 15,140 cycles | `make gate-test` |
 
 The hierarchical count of `make size` per unit is listed in the following
 table against the unit's share of the area target (design specification,
@@ -244,23 +253,55 @@ section 10). The minimum build differs in `csw_svc` (75 cells, 24 flops) and
 |---------------|---------|--------|--------|
 | `csw_ingress` | 10,000  | 26,050 | 6,961  |
 | `csw_store`   | 10,000  | 10,597 | 618    |
-| `csw_egress`  | 7,500   | 10,872 | 4,398  |
+| `csw_egress`  | 7,500   | 10,877 | 4,398  |
 | `csw_queue`   | 4,000   | 6,714  | 1,864  |
-| `csw_fc`      | 3,000   | 7,830  | 1,300  |
+| `csw_fc`      | 3,000   | 7,854  | 1,308  |
 | `csw_cfg`     | 5,500   | 4,603  | 1,259  |
 | `csw_err`     | 1,500   | 2,303  | 372    |
 | `csw_rst`     | -       | 22     | 5      |
 | `csw_svc`     | 2,500   | 1,227  | 191    |
 | Top glue      | -       | 60     | 0      |
-| Total         | 45,000  | 70,278 | 16,968 |
+| Total         | 45,000  | 70,307 | 16,976 |
+
+The default build maps to about 117,000 ASAP7 cells, more than one machine
+here can route (60,000 cells take about 18 GB), so `make pnr` lays out every
+unit of the default build alone, each distinct parameter set once, with its
+macros, from `syn/config.mk` and `syn/constraints.sdc`. Every port of a unit
+has 30% of the period as input delay and 30% as output delay, referenced to
+the clock at a flop of the unit. The minimum build's units, which are subsets
+of these, were not laid out, and neither were the wiring, floorplan and clock
+tree of `csw_top` (design specification, section 13). The results are listed
+in the following table, with setup slack at WC and hold slack at the corner
+named.
+
+| Target             | Cells  | Macros | Setup    | Hold         | DRC, unrouted | Result |
+|--------------------|--------|--------|----------|--------------|---------------|--------|
+| `pnr-rst`          | 47     | 0      | +572.8 ps | +13.4 ps BC | 0, 0          | pass   |
+| `pnr-svc`          | 1,693  | 0      | +456.7 ps | +3.3 ps BC  | 0, 0          | pass   |
+| `pnr-err`          | 4,462  | 0      | +217.9 ps | +0.0 ps WC  | 0, 0          | pass   |
+| `pnr-cfg`          | 10,831 | 0      | +195.8 ps | +8.5 ps BC  | 0, 0          | pass   |
+| `pnr-queue`        | 16,245 | 8      | +74.3 ps  | +1.7 ps BC  | 0, 0          | pass   |
+| `pnr-egress_up`    | 5,544  | 0      | +104.6 ps | +7.0 ps BC  | 0, 0          | pass   |
+| `pnr-egress_dn`    | 5,680  | 0      | +78.8 ps  | +11.8 ps BC | 0, 0          | pass   |
+| `pnr-ingress_up`   | 12,758 | 0      | +243.1 ps | +0.8 ps BC  | 0, 0          | pass   |
+| `pnr-ingress_pair` | 19,247 | 0      | +67.5 ps  | +13.2 ps BC | 0, 0          | pass   |
+| `pnr-fc`           | 11,991 | 0      | -330.2 ps | +6.4 ps     | not reached   | fail, stopped in routing |
+| `pnr-store`        | 19,924 | 12     | -167.9 ps | not reached | not reached   | fail, stopped in macro placement |
+
+`.ci/run` on a clean clone with an empty HOME took 25.6 minutes on 8 cores
+shared with layout and synthesis runs (lint 10 s, elab 8 s, coverage 986 s,
+formal 195 s, mutants 339 s). A machine with 2 cores is estimated at about
+65 minutes from the processor time of each step.
 
 ## 5. Known Issues
 
 Each line is an open item and its reason. No known issue is a data
 corruption or a hang.
 
+- `make pnr` fails for `csw_fc` (setup -330 ps) and `csw_store` (-168 ps), because flow control judges growth from a credit return in the cycle it arrives and the store grants in the cycle of the request, so those paths cross units in one cycle and do not fit the 30% port budgets; registering them is an RTL change not made yet, and only one layout attempt was run.
+- `csw_store`'s macro placement ran for over 30 minutes twice on a loaded machine before it was stopped.
 - Store of 32 KiB, not 16 KiB: the two throughput targets need about 760 cells of 32 bytes over the 240-cycle credit loop (design review record, DR-12).
-- Area: 70,307 cells (`make size`) and 116,364 standard cells (`make synth`) against 45,000, because three full-width window decoders, the cell buffers the link rates need, two skid cells per egress and 40-bit partner counters exceed their shares (design specification, section 10).
+- Area: 70,307 cells (`make size`) and 116,743 standard cells (`make synth`) against 45,000, because three full-width window decoders, the cell buffers the link rates need, two skid cells per egress and 40-bit partner counters exceed their shares (design specification, section 10).
 - Flops: 16,976 against the release budget of 14,000 (`make size`), for the same reasons; pooling each pair's cell buffers and slot tables (about 1,400 flops) is the largest lever left.
 - Minimum build 2.0% smaller (`make size`) and 0.2% (`make synth`) against 15%, because the hot-plug and INTx logic it removes is only about 1,400 cells (DR-13).
 - Both ports of a pair offering one-beat TLPs back to back are taken at 0.056 writes or 0.032 reads per cycle against 0.9 (`test_pair_rate_*`, listed failures), because the downstream credit windows over the credit loop set the rate.
