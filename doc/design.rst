@@ -1700,13 +1700,13 @@ Unit             Budget  Cells  Flops  Largest parts
 ``csw_store``    10,000  10,597 618    The read and write multiplexers of four
                                        banks, the free-list staging, the pair
                                        picks
-``csw_egress``   7,500   10,872 4,398  Two 256-bit skid cells and the output
+``csw_egress``   7,500   10,877 4,398  Two 256-bit skid cells and the output
                                        register on every port; request header
                                        fields held for the flush's UR completion
 ``csw_queue``    4,000   6,714  1,864  Whole head descriptors (900 flops), posted
                                        counts (550), tail cells (150), the stamp
                                        stage and the descriptor registers
-``csw_fc``       3,000   7,830  1,300  Partner limits and consumed counts, 40 bits
+``csw_fc``       3,000   7,854  1,308  Partner limits and consumed counts, 40 bits
                                        per class and port (section 5.3); growth
                                        judged for eight classes at once, share
                                        and reclaim (about 2,000); receive
@@ -1723,10 +1723,10 @@ Unit             Budget  Cells  Flops  Largest parts
                                        wires, message choice (75 cells and 24
                                        flops in the minimum build)
 Top glue         \-      60     0      Broadcast and local return decode
-Total            45,000  70,278 16,968
+Total            45,000  70,307 16,976
 ================ ======= ====== ====== ==============================================
 
-The minimum build counts 68,851 cells and 16,765 flops in the same count.
+The minimum build counts 68,880 cells and 16,773 flops in the same count.
 The release budget of 14,000 flops (planned as the largest lever on the flat
 count) is missed by about 3,000. The design held 18,782 flops in the same
 count before this release's changes. The read path without the store's
@@ -1735,12 +1735,13 @@ the other units about 150 more in all. The ingress cell buffers could not be cut
 and pooling each pair's buffers and slot tables, about 1,400 flops, is the
 largest change left.
 
-The flat figure of ``make synth`` for the default build is 116,364
+The flat figure of ``make synth`` for the default build is 116,743
 standard cells with 4 fakeram7_256x256 and 16 fakeram7_256x32 macros, and
-116,074 for the minimum build, whose hot-plug and INTx logic is gone after
+115,974 for the minimum build, whose hot-plug and INTx logic is gone after
 flattening. Both miss the target. The restructure took the design from
 158,390 cells in the same hierarchical count, and this release's changes
-took it from 73,629 to 70,278. The ingress misses by the most. Its three
+took it from 73,629 to 70,278. The count is now 70,307, after the fixes
+that the gate-level checks found (verification plan, section 9.4). The ingress misses by the most. Its three
 decoders compare the windows of four or five bridges at full width in each
 TLP's decode, and its cell buffers hold the flops that the registered ready
 and the link rates need. Sharing one decoder per pair of downstream ports
@@ -1760,7 +1761,7 @@ cell RAM and the egress: the path is the macro's clock to output (0.22 ns), a
 4:1 bank multiplexer selected by a flop, and the multiplexers in front of the
 egress output register and skid cells, whose enables come from flops and
 ``i_tx_ready``. The worst setup slack at the slow corner after floorplan is
-+179 ps in the default build and +193 ps in the minimum build
++253 ps in the default build and +225 ps in the minimum build
 (``make synth``). Hold is not checked before the clock tree is built. The
 first synthesis of this release missed by 4.5 ps on a path from the
 ``link_up`` input through the growth judgement of flow control to its step

@@ -237,9 +237,9 @@ test figures are from seed 1.
 | Same, minimum build                                       | 15% below default | 68,880 (2.0% smaller), 16,773 flops | `make size` |
 | Flops, default build                                      | 14,000        | 16,976                   | `make size`   |
 | Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 116,743 | `make synth` |
-| Standard cells, minimum build                             | 15% below default | 116,074 (0.6% smaller; measured before the last 379-cell change of the default build and not rerun) | `make synth` |
+| Standard cells, minimum build                             | 15% below default | 115,974 (0.7% smaller) | `make synth` |
 | Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +253 ps | `make synth` |
-| Same, minimum build                                       | 0 ps or more  | +193 ps (not rerun, as above) | `make synth`  |
+| Same, minimum build                                       | 0 ps or more  | +225 ps                  | `make synth`  |
 | Layout of every unit alone at 600 MHz: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of 11 pass; `csw_fc` misses setup by 330 ps and `csw_store` by 168 ps (layout table below) | `make pnr` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every output | 76 of 76 known in the 2,000 cycles after reset | `make gate-reset` |
 | Synthesized netlist, posted writes end to end on all five ports with the scoreboards | pass | pass, 649 TLPs in 15,140 cycles | `make gate-test` |
@@ -303,7 +303,7 @@ corruption or a hang.
 - Store of 32 KiB, not 16 KiB: the two throughput targets need about 760 cells of 32 bytes over the 240-cycle credit loop (design review record, DR-12).
 - Area: 70,307 cells (`make size`) and 116,743 standard cells (`make synth`) against 45,000, because three full-width window decoders, the cell buffers the link rates need, two skid cells per egress and 40-bit partner counters exceed their shares (design specification, section 10).
 - Flops: 16,976 against the release budget of 14,000 (`make size`), for the same reasons; pooling each pair's cell buffers and slot tables (about 1,400 flops) is the largest lever left.
-- Minimum build 2.0% smaller (`make size`) and 0.2% (`make synth`) against 15%, because the hot-plug and INTx logic it removes is only about 1,400 cells (DR-13).
+- Minimum build 2.0% smaller (`make size`) and 0.7% (`make synth`) against 15%, because the hot-plug and INTx logic it removes is only about 1,400 cells (DR-13).
 - Both ports of a pair offering one-beat TLPs back to back are taken at 0.056 writes or 0.032 reads per cycle against 0.9 (`test_pair_rate_*`, listed failures), because the downstream credit windows over the credit loop set the rate.
 - Port 0 writing at full rate to both ports of one pair stalls for posted credits for 6 and 18 cycles in 30,000 at seeds 2 and 4 (0 at seed 1), because gaps inside TLPs on the pair lengthen the credit loop.
 - A broadcast waiting for the replication reserve holds port 0 while a port holding an earlier copy withholds posted credits, because copies are ordered as posted TLPs of port 0 (interface specification, section 11.6).
