@@ -288,10 +288,10 @@ named.
 | `pnr-fc`           | 11,991 | 0      | -330.2 ps | +6.4 ps     | not reached   | fail, stopped in routing |
 | `pnr-store`        | 19,924 | 12     | -167.9 ps | not reached | not reached   | fail, stopped in macro placement |
 
-`.ci/run` on a clean clone with an empty HOME took 25.6 minutes on 8 cores
-shared with layout and synthesis runs (lint 10 s, elab 8 s, coverage 986 s,
-formal 195 s, mutants 339 s). A machine with 2 cores is estimated at about
-65 minutes from the processor time of each step.
+`.ci/run` on a clean clone with an empty HOME took 17.8 minutes on 8 cores
+shared with a synthesis run (lint 11 s, elab 9 s, coverage 590 s, formal
+195 s, mutants 259 s). A machine with 2 cores is estimated at about 65
+minutes from the processor time of each step.
 
 ## 5. Known Issues
 
