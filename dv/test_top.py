@@ -33,6 +33,7 @@ COVER_BIND = DV_DIR / "cover" / "csw_cover.sv"
 
 # Processor seconds of each module at seed 1, long ones first so the pool finishes early
 MODULE_COST = {
+    "test_starvation":       120,
     "test_cfg_space":        116,
     "test_errors":            81,
     "test_link_down":         73,
@@ -41,7 +42,6 @@ MODULE_COST = {
     "test_err_report":        54,
     "test_ordering_cases":    52,
     "test_random":            50,
-    "test_starvation":        120,
     "test_reset":             49,
     "test_targets":           48,
     "test_posted_returns":    45,
@@ -161,14 +161,21 @@ def coverage_file(directory: Path, module: str) -> Path:
     return directory / "coverage" / f"{module}.dat"
 
 
+def sim_plusargs(directory: Path, module: str) -> list[str]:
+    """Random initial state from SEED, and a fresh coverage file when enabled."""
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
+    if COVERAGE:
+        data = coverage_file(directory, module)
+        data.unlink(missing_ok=True)
+        data.parent.mkdir(parents=True, exist_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{data}")
+    return plusargs
+
+
 def run_module(runner, directory: Path, module: str, names: list[str] | None) -> Path:
     results = directory / f"{module}.results.xml"
     results.unlink(missing_ok=True)
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
-    if COVERAGE:
-        coverage_file(directory, module).unlink(missing_ok=True)
-        coverage_file(directory, module).parent.mkdir(parents=True, exist_ok=True)
-        plusargs.append(f"+verilator+coverage+file+{coverage_file(directory, module)}")
+    plusargs = sim_plusargs(directory, module)
     test_filter = None
     if names:
         test_filter = r"\.(" + "|".join(re.escape(name) for name in names) + r")$"

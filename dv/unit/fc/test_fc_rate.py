@@ -17,7 +17,7 @@ for entry in (str(DV_DIR), str(CASE_DIR)):
         sys.path.insert(0, entry)
 
 from test_top import (BUILD, COVERAGE, SEED, SELECTION, TOPLEVEL, VERILATOR_ARGS, WAIVERS,  # noqa: E402
-                      build_dir, coverage_file, file_list, rtl_dir)
+                      build_dir, coverage_file, file_list, rtl_dir, sim_plusargs)
 
 NAMES = ("fc_rate", "test_one_endpoint_upstream", "test_four_endpoints_upstream",
          "test_four_endpoints_after_one")
@@ -39,11 +39,7 @@ def test_fc_rate(capsys):
     names = [name for name in SELECTION if name.startswith("test_")]
     results = out / "fc_rate.results.xml"
     results.unlink(missing_ok=True)
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
-    if COVERAGE:
-        coverage_file(out, "fc_rate").unlink(missing_ok=True)
-        coverage_file(out, "fc_rate").parent.mkdir(parents=True, exist_ok=True)
-        plusargs.append(f"+verilator+coverage+file+{coverage_file(out, 'fc_rate')}")
+    plusargs = sim_plusargs(out, "fc_rate")
     try:
         runner.test(test_module="fc_rate", hdl_toplevel=TOPLEVEL, hdl_toplevel_lang="verilog",
                     build_dir=out, test_dir=out / "fc_rate", results_xml=str(results), seed=SEED,
