@@ -20,6 +20,7 @@ from .stream import CLS_CPL, CLS_NP, CLS_P, credit_need, tlp_class
 CLASS_NAMES = ("P", "NP", "CPL")
 READ_TYPES  = (TlpType.MEM_READ, TlpType.MEM_READ_64)
 MAX_TAGS    = 256
+CELL_BYTES  = 32
 
 
 def pattern(address: int, length: int) -> bytes:
@@ -456,6 +457,23 @@ class TrafficCount:
 
     def snapshot(self):
         return self.env.cycle, [list(row) for row in self.tx], [list(row) for row in self.rx]
+
+
+def cells(data: bytes) -> int:
+    """Store cells that one TLP's bytes take."""
+    return (len(data) + CELL_BYTES - 1) // CELL_BYTES
+
+
+class CellCount:
+    """Cells taken by every TLP the core accepts, the store's turnover."""
+
+    def __init__(self, env):
+        self.total = 0
+        for port in range(5):
+            tap_rx(env, port, self._accepted)
+
+    def _accepted(self, data: bytes):
+        self.total += cells(data)
 
 
 def flow_rates(before, after):

@@ -10,13 +10,12 @@ from model import tlp_build as build
 from model.harness import check_credits, expect_outcome, inject
 from tb.bench import HOST_BASE, raw_bench, requester
 from tb.pcie import mem_window, mem_write
-from tb.starve import Pump, tap_rx
+from tb.starve import CELL_BYTES, CellCount, Pump, cells
 
 # -----------------------------------------------------------------------------
 # Settings
 # -----------------------------------------------------------------------------
 STORE_CELLS      = 1024
-CELL_BYTES       = 32
 DN_BEAT_BYTES    = 16
 DOWN             = (1, 2, 3, 4)
 HOST_SPAN        = 0x4_0000
@@ -27,28 +26,12 @@ QUIET_LIMIT      = 20_000
 DOWN_INITFC      = [(1, 32), (4, 2), (1, 32)]    # InitFC of ports 1 to 4
 
 
-def cells(data: bytes) -> int:
-    return (len(data) + CELL_BYTES - 1) // CELL_BYTES
-
-
 def host_of(port: int) -> int:
     return HOST_BASE + port * 0x10_0000
 
 
 def payload(seed: int, size: int) -> bytes:
     return bytes((seed * 31 + index * 7) & 0xFF for index in range(size))
-
-
-class CellCount:
-    """Cells taken by every TLP the core accepts, the store's turnover."""
-
-    def __init__(self, env):
-        self.total = 0
-        for port in range(5):
-            tap_rx(env, port, self._accepted)
-
-    def _accepted(self, data: bytes):
-        self.total += cells(data)
 
 
 # -----------------------------------------------------------------------------

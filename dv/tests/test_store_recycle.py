@@ -7,24 +7,19 @@ import cocotb
 from model.harness import check_credits
 from tb.bench import HOST_BASE, raw_bench, requester
 from tb.pcie import mem_window, mem_write
-from tb.starve import Completer, CreditHold, Feeder, Pump, Requester, WriteStream, tap_rx
+from tb.starve import CellCount, Completer, CreditHold, Feeder, Pump, Requester, WriteStream
 from tb.stream import CLS_NP, CLS_P
 
 # -----------------------------------------------------------------------------
 # Settings
 # -----------------------------------------------------------------------------
 STORE_CELLS      = 1024
-CELL_BYTES       = 32
 HOST_SPAN        = 0x4_0000
 HELD_PORT        = 2
 PARTNER_HEADERS  = 32                            # posted InitFC of the link model
 HOLD_MIN         = 3_000
 HOLD_MAX         = 20_000
 RECYCLE_CELLS    = 3 * STORE_CELLS // 2
-
-
-def cells(data: bytes) -> int:
-    return (len(data) + CELL_BYTES - 1) // CELL_BYTES
 
 
 def window_of(port: int) -> int:
@@ -37,18 +32,6 @@ def host_of(port: int) -> int:
 
 def payload(seed: int, size: int) -> bytes:
     return bytes((seed * 31 + index * 7) & 0xFF for index in range(size))
-
-
-class CellCount:
-    """Cells taken by every TLP the core accepts, the store's turnover."""
-
-    def __init__(self, env):
-        self.total = 0
-        for port in range(5):
-            tap_rx(env, port, self._accepted)
-
-    def _accepted(self, data: bytes):
-        self.total += cells(data)
 
 
 # -----------------------------------------------------------------------------
