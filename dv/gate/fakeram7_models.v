@@ -10,31 +10,33 @@
 // control path into a macro cannot go unseen.
 
 // =============================================================================
-// 256 words of 256 bits
+// Behaviour shared by every shape
 // =============================================================================
-module fakeram7_256x256 (
-  output reg [255:0] rd_out,
-  input      [  7:0] addr_in,
-  input              we_in,
-  input      [255:0] wd_in,
-  input              clk,
-  input              ce_in
+module fakeram7_model #(
+  parameter WORDS  = 256,
+  parameter BITS   = 32,
+  parameter ADDR_W = 8
+) (
+  output reg [  BITS-1:0] rd_out,
+  input      [ADDR_W-1:0] addr_in,
+  input                   we_in,
+  input      [  BITS-1:0] wd_in,
+  input                   clk,
+  input                   ce_in
 );
 
-  localparam WORDS = 256;
-
-  reg     [255:0] mem [0:WORDS-1];
-  integer         i;
+  reg     [BITS-1:0] mem [0:WORDS-1];
+  integer            i;
 
   always @(posedge clk) begin
     if (ce_in === 1'b0) begin
-      rd_out <= {256{1'bx}};
+      rd_out <= {BITS{1'bx}};
     end else if (ce_in !== 1'b1 || ^we_in === 1'bx || ^addr_in === 1'bx) begin
-      for (i = 0; i < WORDS; i = i + 1) mem[i] <= {256{1'bx}};
-      rd_out <= {256{1'bx}};
+      for (i = 0; i < WORDS; i = i + 1) mem[i] <= {BITS{1'bx}};
+      rd_out <= {BITS{1'bx}};
     end else if (we_in) begin
       mem[addr_in] <= wd_in;
-      rd_out       <= {256{1'bx}};
+      rd_out       <= {BITS{1'bx}};
     end else begin
       rd_out <= mem[addr_in];
     end
@@ -43,34 +45,55 @@ module fakeram7_256x256 (
 endmodule
 
 // =============================================================================
+// 256 words of 256 bits
+// =============================================================================
+module fakeram7_256x256 (
+  output [255:0] rd_out,
+  input  [  7:0] addr_in,
+  input          we_in,
+  input  [255:0] wd_in,
+  input          clk,
+  input          ce_in
+);
+
+  fakeram7_model #(
+    .WORDS (256),
+    .BITS  (256),
+    .ADDR_W(8)
+  ) u_model (
+    .rd_out (rd_out),
+    .addr_in(addr_in),
+    .we_in  (we_in),
+    .wd_in  (wd_in),
+    .clk    (clk),
+    .ce_in  (ce_in)
+  );
+
+endmodule
+
+// =============================================================================
 // 256 words of 32 bits
 // =============================================================================
 module fakeram7_256x32 (
-  output reg [31:0] rd_out,
-  input      [ 7:0] addr_in,
-  input             we_in,
-  input      [31:0] wd_in,
-  input             clk,
-  input             ce_in
+  output [31:0] rd_out,
+  input  [ 7:0] addr_in,
+  input         we_in,
+  input  [31:0] wd_in,
+  input         clk,
+  input         ce_in
 );
 
-  localparam WORDS = 256;
-
-  reg     [31:0] mem [0:WORDS-1];
-  integer        i;
-
-  always @(posedge clk) begin
-    if (ce_in === 1'b0) begin
-      rd_out <= {32{1'bx}};
-    end else if (ce_in !== 1'b1 || ^we_in === 1'bx || ^addr_in === 1'bx) begin
-      for (i = 0; i < WORDS; i = i + 1) mem[i] <= {32{1'bx}};
-      rd_out <= {32{1'bx}};
-    end else if (we_in) begin
-      mem[addr_in] <= wd_in;
-      rd_out       <= {32{1'bx}};
-    end else begin
-      rd_out <= mem[addr_in];
-    end
-  end
+  fakeram7_model #(
+    .WORDS (256),
+    .BITS  (32),
+    .ADDR_W(8)
+  ) u_model (
+    .rd_out (rd_out),
+    .addr_in(addr_in),
+    .we_in  (we_in),
+    .wd_in  (wd_in),
+    .clk    (clk),
+    .ce_in  (ce_in)
+  );
 
 endmodule
