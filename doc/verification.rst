@@ -1248,17 +1248,17 @@ non-posted weight is two fails ``p_turns`` at step 13.
 The RTL assertions that repeat the proved properties are listed in the
 following table.
 
-=============================== ============== ==============================================
-Property                        Module         Assertion
-=============================== ============== ==============================================
-Head listed on its own list     ``csw_queue``  ``a_head_listed``
-List order                      ``csw_queue``  ``a_list_order``
-No pass of earlier posted TLPs  ``csw_queue``  ``a_posted_first``
-Posted heads never held         ``csw_queue``  ``a_posted_free``
-Empty port lists nothing        ``csw_queue``  ``a_port_empty_listed``
-Launch in every room cycle      ``csw_egress`` ``a_posted_room_launch``
-Three other launches at most    ``csw_egress`` ``a_posted_turns``
-=============================== ============== ==============================================
+=============================== ===================== ==============================================
+Property                        Module                Assertion
+=============================== ===================== ==============================================
+Head listed on its own list     ``csw_queue``         ``a_head_listed``
+List order                      ``csw_queue``         ``a_list_order``
+No pass of earlier posted TLPs  ``csw_queue``         ``a_posted_first``
+Posted heads never held         ``csw_queue``         ``a_posted_free``
+Empty port lists nothing        ``csw_queue``         ``a_port_empty_listed``
+Launch in every room cycle      ``csw_egress_launch`` ``a_posted_room_launch``
+Three other launches at most    ``csw_egress_launch`` ``a_posted_turns``
+=============================== ===================== ==============================================
 
 9. Gate-Level Checks
 ====================

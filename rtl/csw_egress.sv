@@ -299,37 +299,6 @@ module csw_egress
     end
   end
 
-  // ===========================================================================
-  // Posted progress, also proved by formal/posted_progress.sby
-  // ===========================================================================
-  // A posted head waits while it is valid with partner credits on a live
-  // link and is not launched. It launches in every cycle with launch room,
-  // unless another class takes the cycle, which it can do three times.
-  logic       launch_room;
-  logic       posted_ready;
-  logic       posted_waiting;
-  logic [1:0] others_r;
-
-  assign launch_room = live && !pend_valid && tlp_room;
-  assign posted_ready = i_head_valid[CLS_P] && i_head_eligible[CLS_P] &&
-                        (i_tx_hdr_inf[CLS_P] || i_tx_hdr_avail[CLS_P] != '0) &&
-                        (i_tx_data_inf[CLS_P] ||
-                         32'(i_tx_data_avail[CLS_P]) >= 32'(i_head_desc[CLS_P].tx_data));
-  assign posted_waiting = i_link_up && !i_flush && posted_ready && !o_deq[CLS_P];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !posted_waiting) begin
-      others_r <= '0;
-    end else if (launch && others_r != '1) begin
-      others_r <= others_r + 2'd1;
-    end
-  end
-
-  a_posted_room_launch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) posted_waiting && launch_room |-> launch);
-  a_posted_turns :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(posted_waiting && others_r == 2'd3 && launch_room));
 `endif
 
 endmodule

@@ -219,6 +219,30 @@ module csw_egress_launch
   ) || i_flush);
   a_launch_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) launch |-> i_tlp_room && !i_pend_valid);
+
+  // Posted progress, also proved by formal/posted_progress_*.sby. A posted
+  // head waits while it is valid with partner credits on a live link and is
+  // not launched. It launches in every cycle with launch room, unless another
+  // class takes the cycle, which it can do three times.
+  logic       posted_waiting;
+  logic [1:0] others_r;
+
+  assign posted_waiting = i_link_up && !i_flush && i_head_valid[CLS_P] && i_head_eligible[CLS_P] &&
+                          chk_hdr_ok[CLS_P] && chk_data_ok[CLS_P] && !o_deq[CLS_P];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !posted_waiting) begin
+      others_r <= '0;
+    end else if (launch && others_r != '1) begin
+      others_r <= others_r + 2'd1;
+    end
+  end
+
+  a_posted_room_launch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) posted_waiting && launch_room |-> launch);
+  a_posted_turns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(posted_waiting && others_r == 2'd3 && launch_room));
 `endif
 
 endmodule
