@@ -153,12 +153,13 @@ checked or generated.
 3.4 Acceptance rules
 --------------------
 
-``rx_ready`` is low while ``i_rst_n`` is low, while ``link_up`` is low and
-while ``link_enable`` is low. Beats offered then are not transferred. A TLP in
-mid-reception when ``link_up`` falls is abandoned. ``tx_valid`` is low while
-``link_up`` is low. A beat offered on ``tx_valid`` may be withdrawn in the
-cycle ``link_enable`` falls (Link Disable), because the link layer then
-discards its transmit state, and the TLP is flushed as at a link-down.
+``rx_ready`` and ``tx_valid`` are low while ``i_rst_n`` is low, while
+``link_up`` or ``link_enable`` is low, and while the link is stale (section
+5.1). Beats offered then are not transferred. A TLP in mid-reception when
+``link_up`` or ``link_enable`` falls is abandoned. A beat offered on
+``tx_valid`` is withdrawn in the cycle ``link_enable`` falls (Link Disable),
+because the link layer then discards its transmit state, and the TLP is
+flushed as at a link-down.
 
 The core never withholds ``rx_ready`` for more than a bounded time while
 credits are respected: the receive path accepts one beat per cycle, including
@@ -241,11 +242,26 @@ data and zero otherwise. No credit is ever overdrawn.
 While ``i_rst_n`` is low every port drives ``link_enable``, ``rx_ready``,
 ``tx_valid``, ``updfc_req`` and ``hot_reset`` low, and the core discards all
 queued TLPs and all credit state. Every register returns to its reset value,
-the sticky ones included. ``link_enable`` is high from the second clock edge
-at which ``i_rst_n`` is sampled high, so the link layer restarts from InitFC. A reset of the core with the
-links up therefore takes every link down through ``link_enable``, and the
-link layer must drop ``link_up``. The core accepts nothing until the link
-layer raises ``link_up`` again.
+the sticky ones included. ``link_enable`` rises at the first clock edge at
+which ``i_rst_n`` is sampled high, so the link layer restarts from InitFC. A
+reset of the core with the links up therefore takes every link down through
+``link_enable``, and the link layer must drop ``link_up``, at a time of its
+own choosing.
+
+A link whose ``link_up`` is high in the last cycle of a reset of the core
+(``i_rst_n`` low or the port 0 link-down below) belongs to the old link and is
+stale until ``link_up`` is sampled low. The core ignores a stale link:
+``rx_ready``, ``tx_valid`` and ``updfc_req`` stay low, ``pfc_valid`` and
+``updfc_ack`` are ignored, and the port's bridge reports the link as down. The
+late fall of a stale ``link_up`` flushes nothing, and on port 0 it does not
+reset the core again. The link is used once ``link_up`` rises after that
+fall. A link whose ``link_up`` is low in the last cycle of the reset is not
+stale.
+
+Elsewhere in this specification a port's ``link_up`` stands for its usable
+link: ``link_up`` and ``link_enable`` high and the link not stale. Its rise
+and fall are the rise and fall of that condition, apart from the raw
+``link_up`` named in the flush end condition of section 5.2.
 
 When ``link_up`` of port 0 falls, the core is reset for 8 cycles, starting in
 the cycle after the fall, while the sticky registers keep their values. The
@@ -268,7 +284,8 @@ Other registers, credits  reset                   reset
 ``rx_ready``              low                     low for the 8 cycles
 ========================= ======================= ===========================
 
-A beat offered in the first cycle after ``link_up`` rises is accepted.
+A beat offered in the first cycle after ``link_up`` rises is accepted in that
+cycle or the next.
 ``hot_reset`` of port k is also high while the Secondary Bus Reset bit of
 downstream bridge k or of the upstream bridge is set.
 
@@ -307,8 +324,8 @@ flush is made before port n's ingress has decided every TLP received before
 the link fell. When the completion leaves, the request's non-posted credits
 are returned to its source.
 
-The flush ends in the first cycle in which all of these hold: ``link_up`` of
-port n is low, no TLP whose routing saw port n up is still in any ingress,
+The flush ends in the first cycle in which all of these hold: the raw
+``link_up`` input of port n is low, no TLP whose routing saw port n up is still in any ingress,
 port n's lists are empty and its egress idle, every UR completion of the flush
 is enqueued, and every TLP received from port n has left the core. In the
 next cycle the port's receive credit counters and window growth are cleared
