@@ -146,8 +146,10 @@ a configuration register value v travels as the 32-bit stream dword v.
 -------------
 
 TLP formats, message codes and completion fields follow the PCI Express base
-specification as cocotbext-pcie implements it. TLP prefixes, ACS, AER and
-multicast are not supported. The digest (ECRC) is forwarded unchanged and never
+specification as cocotbext-pcie implements it. TLP prefixes, ACS, AER,
+multicast and the forwarding of locked transactions are not supported. MRdLk
+is answered as an unsupported request (section 6.2), and CplLk and CplDLk are
+routed as completions. The digest (ECRC) is forwarded unchanged and never
 checked or generated.
 
 3.4 Acceptance rules
@@ -164,11 +166,39 @@ flushed as at a link-down.
 The core never withholds ``rx_ready`` for more than a bounded time while
 credits are respected: the receive path accepts one beat per cycle, including
 TLPs back to back, whenever the store has cells for the advertised credits.
-The core may lower ``rx_ready`` for a few cycles under bank contention.
 Ports 1 and 2 share one header decoder and one store write slot, and so do
 ports 3 and 4, so the two ports of a pair take at most one TLP per cycle
 together. When both present a header in the same cycle, ``rx_ready`` of one
 of them is low for one cycle.
+
+The longer stalls of ``rx_ready`` are listed in the following table with the
+longest time it stays low for each cause. ``rx_ready`` can be high for a
+single cycle between two stalls.
+
+===================== ====== ========== ==============================================
+Cause                 Ports  Longest    Made of
+                             stall
+===================== ====== ========== ==============================================
+Cell write            0      80 cycles  The refill of the port's preallocated cells
+                                        (up to 64 cycles), then a head rewrite of a
+                                        UR completion and the cell's own write, each
+                                        after up to 7 cycles of bank wait
+Cell write            1 to 4 96 cycles  As above, with up to 15 cycles of bank wait
+                                        each
+Chain discard         0 to 4 103 cycles A dropped TLP, or the payload of a request
+                             plus bank  answered with UR, waits 13 cycles plus c + 1
+                             waits      cycles for each chain of c cells that the
+                                        discard engine takes before it. The engine
+                                        takes one chain at a time, and the port's own
+                                        previous chain and one chain of each other
+                                        port can be ahead. Each cell of those chains
+                                        can add up to 47 cycles of bank wait
+===================== ====== ========== ==============================================
+
+A header on port 0 also waits behind a configuration request until the
+configuration space has taken that request, which it does once the local
+writer has enqueued the completion of the configuration request before it,
+and behind a broadcast for as long as section 11.6 gives.
 
 4. Flow Control
 ===============
@@ -177,13 +207,15 @@ of them is low for one cycle.
 ----------------------
 
 The core presents, per port and class, cumulative credit limits in the base
-specification's field widths (8-bit header, 12-bit data, no scaling). While
-``link_up`` is low the presented values are the initial advertisement, which
-the link layer sends in InitFC. After link-up a limit only grows, modulo the
-field width. Whenever a limit differs from the value last acknowledged,
-``updfc_req`` for that class rises, at least 16 cycles (4 for the posted class
-of port 0) after that class's previous acknowledge, and stays high until the link layer answers with
-``updfc_ack``. The UpdateFC DLLP
+specification's field widths (8-bit header, 12-bit data, no scaling). From
+the rise of ``link_enable`` until ``link_up`` rises the presented values are
+the initial advertisement, which the link layer sends in InitFC. After link-up
+a limit only grows, modulo the field width. Whenever a limit differs from the
+value last acknowledged, ``updfc_req`` for that class rises at least 16 cycles
+(4 for the posted class of port 0) after that class's previous acknowledge,
+and no later than the cycle after the later of the first cycle that presents
+the changed limit and the 16th (4th) cycle after that acknowledge. It stays
+high until the link layer answers with ``updfc_ack``. The UpdateFC DLLP
 carries the limits presented in the cycle of the acknowledge. The link layer
 may acknowledge at any time after the request, including the same cycle.
 
@@ -210,7 +242,7 @@ Credits granted are never withdrawn. Port 0 and the non-posted classes never
 grow.
 
 An UpdateFC is requested at least every 18,000 cycles (30 us) for every class,
-also when nothing changed.
+also when nothing changed and whatever the spacing after the last acknowledge.
 
 The core checks every received TLP against its own advertisement. A TLP that
 needs more header or data credits than are available is a receiver overflow:
@@ -301,9 +333,10 @@ the fall until the flush has ended.
 
 During the flush every TLP queued for port n, and every TLP enqueued for it
 until the flush ends, leaves its list in order, subject to the ordering rules
-between lists, and nothing is transmitted. Every TLP launched
-on port n up to the cycle in which the link fell, including the one in
-mid-transmission, is handled the same way. The outcomes are listed in the
+between lists, and nothing is transmitted. Every TLP launched on port n and
+not transferred whole when the link fell, including the one in
+mid-transmission, is handled the same way. A TLP whose last beat was
+transferred before the fall has been delivered. The outcomes are listed in the
 following table.
 
 ============ ============================================ ==================
@@ -316,22 +349,32 @@ Non-posted   answered with one UR completion              flush_ur of n
 
 The UR completion of a request flushed from port n is sent to the port the
 request came from. Its Completer ID is bridge n's ID, its status UR, its byte
-count and lower address 0, it carries no data, and its Requester ID, Tag, TC
-and attributes are those of the request. It is ordered as a completion from
-port n: it does not pass a posted TLP that port n's ingress enqueued for the
-same port before it, and it sets no Relaxed Ordering. No UR completion of the
-flush is made before port n's ingress has decided every TLP received before
+count and lower address 0, it carries no data, its Requester ID, Tag and TC
+are those of the request, and its attribute bits are copied from the request.
+It is ordered as a completion from port n without Relaxed Ordering: it does
+not pass a posted TLP that port n's ingress enqueued for the same port before
+it. No UR completion of the flush is made before port n's ingress has decided
+every TLP received before
 the link fell. When the completion leaves, the request's non-posted credits
 are returned to its source.
 
 The flush ends in the first cycle in which all of these hold: the raw
 ``link_up`` input of port n is low, no TLP whose routing saw port n up is still in any ingress,
 port n's lists are empty and its egress idle, every UR completion of the flush
-is enqueued, and every TLP received from port n has left the core. In the
-next cycle the port's receive credit counters and window growth are cleared
-and its initial limits loaded, and ``link_enable`` rises one cycle after
+is enqueued, and every TLP received from port n has left the core (its
+credits have been returned, section 4.1). In the next cycle the port's receive
+credit counters and window growth are cleared and its initial limits loaded,
+and ``link_enable`` rises one cycle after
 that. No credit of the old link therefore reaches the new one, and a TLP
 queued before the link fell is never sent to the new link partner.
+
+Apart from the broadcast wait of section 11.6, a flush lasts until the later of
+two times. The TLPs received from port n leave the core as the partners of
+the ports they were routed to take them, which has no bound in the core. The
+lists of port n drain, while nothing else uses the store's bank slots or the local
+writer, within 5 cycles plus max(b, 5) cycles for each queued TLP of b beats
+on port n and 3 more cycles for each non-posted request among them. The flush
+ends at most 5 cycles after the later of the two times.
 
 Link Disable (Link Control bit 4 of downstream bridge n) holds ``link_enable``
 of port n low while it is set. Setting it while ``link_up`` is high flushes
@@ -368,7 +411,9 @@ bridge's window is its memory window (32-bit) or its prefetchable window
 arriving at port 0 need the upstream bridge's Memory Space Enable, and the
 claiming downstream bridge's Memory Space Enable. Requests arriving at port k
 (1 to 4) need bridge k's Bus Master Enable, and leave the switch upstream only
-with the upstream bridge's Bus Master Enable.
+with the upstream bridge's Bus Master Enable. A request routed peer to peer
+also needs the claiming bridge's Memory Space Enable (I/O Space Enable for
+I/O).
 
 ========= ============================================= =======================
 Ingress   Condition                                     Egress
@@ -426,8 +471,10 @@ A configuration request received on ports 1 to 4 gets UR.
 
 Messages with implicit routing are handled as follows. Messages routed to the
 root complex go from ports 1 to 4 to port 0, apart from the error messages
-below. Messages routed by address follow the memory table. Vendor-defined
-Type 1 messages terminated locally are discarded. Broadcast messages from
+below. Messages routed by address follow the memory table without the enable
+bits, and the D3hot rule below still applies to them. Vendor-defined Type 1
+messages terminated locally are discarded, and a vendor-defined Type 0 message
+terminated locally is an unsupported posted request. Broadcast messages from
 port 0, INTx messages, power management messages and Set_Slot_Power_Limit
 are handled by the port services (section 11). A message routed to the root complex
 that arrives at port 0 is unsupported.
@@ -489,9 +536,10 @@ it. An unsupported posted request is discarded and counted, and so is a
 completion that cannot be routed. The credits of every TLP the switch
 answers or discards are returned.
 
-A request routed to a downstream port whose ``link_up`` is low is unsupported,
-and a completion routed to it is discarded. A request whose route passes
-through a bridge in D3hot (section 6.1) is unsupported in the same way. Every
+A request routed to a port whose ``link_up`` is low, port 0 included, is
+unsupported, and a completion routed to it is discarded. A request whose route
+passes through a bridge in D3hot (section 6.1) is unsupported in the same way.
+Every
 unsupported request and every discarded completion is counted and reported by
 the bridge of the ingress port (section 10).
 
@@ -508,8 +556,8 @@ and counted:
 * a reserved Fmt or Type encoding, or a TLP prefix,
 * a configuration or I/O request with Length other than 1, a Last DW BE other
   than 0 or a TC other than 0,
-* a memory request with Length 1 and a non-zero Last DW BE, or with Length
-  above 1 and a zero First DW BE or Last DW BE.
+* a memory read or write (not an AtomicOp) with Length 1 and a non-zero Last
+  DW BE, or with Length above 1 and a zero First DW BE or Last DW BE.
 
 Poisoned TLPs are forwarded unchanged and recorded in the status registers of
 the ingress port's bridge (section 10.1).
@@ -518,8 +566,11 @@ the ingress port's bridge (section 10.1).
 ===========
 
 Each egress port keeps a posted, a non-posted and a completion list, each first
-in, first out. The outcomes where TLPs meet are listed in the following table,
-for a TLP A received before a TLP B on the same ingress port and leaving on
+in, first out, so a request or completion that waits behind an earlier posted
+TLP of its own ingress holds every later entry of its list, from any ingress
+port, until that posted TLP leaves. The outcomes where TLPs meet are listed in
+the following table, for a TLP A received before a TLP B on the same ingress
+port and leaving on
 the same egress port.
 
 ============== ============== ================================================
@@ -542,7 +593,9 @@ completions) leaves on the port its request arrived on, after every posted
 TLP that arrived there before the request and was sent back out of it (there
 are none, because no TLP goes back out of its ingress port). Its order against
 other completions is free, which the base specification allows for
-completions of different requests. The completions of one request are always
+completions of different requests. A configuration completion without Relaxed
+Ordering does not pass a message that the switch queued on port 0 before it.
+The completions of one request are always
 forwarded, so they stay in order. ID-based ordering is not exploited, which
 the ordering rules permit. The egress chooses among
 eligible heads by weighted round robin over the three classes.
@@ -592,10 +645,12 @@ Bridge Port Bus               Device Function
 ====== ==== ================= ====== ========
 
 The internal bus is the secondary bus of bridge 0. The upstream bridge takes
-the Bus Number field of every Type 0 configuration write as its captured bus,
-which it uses in its Completer ID and Requester ID. A write changes only the
+the Bus Number field of every Type 0 configuration write to function 0 as its
+captured bus, which it uses in its Completer ID and Requester ID. A write
+changes only the
 bytes whose First DW byte enable is set and takes effect before its completion
-is sent. A read returns the whole dword.
+is sent. A read returns the whole dword. The completion of a read has Byte
+Count 4 and that of a write Byte Count 0, both with Lower Address 0.
 
 The attributes used in the tables are listed in the following table.
 
@@ -840,7 +895,8 @@ SERR# Enable, Parity Error Response, Bridge Control bits 16 and 17, the four
 reporting enables of Device Control and Link Disable are passed to the error
 unit. The Status, Secondary Status and Device Status bits are set in the cycle
 after the error unit reports the event, and a request accepted after that
-reads them set. Which event sets which bit, and which message it sends, is
+reads them set and reads the error counters with the event counted. Which
+event sets which bit, and which message it sends, is
 specified with error reporting.
 
 9.7 Reset
@@ -890,7 +946,9 @@ received on port k                                 Received System Error     und
 
 Poisoned TLPs set bits of the Status register on port 0 and of the Secondary
 Status register on port k. Parity Error Response is Command bit 6 on port 0
-and Bridge Control bit 0 on port k. SERR# Enable is Command bit 8 of the
+and Bridge Control bit 0 on port k, and its value is the one in effect when
+the TLP is decided, after its last beat, not that of the routing snapshot.
+SERR# Enable is Command bit 8 of the
 detecting bridge, and the reporting enables are its Device Control bits 0 to 3.
 An unsupported non-posted request and an unexpected completion are advisory
 non-fatal errors, so they are reported with ERR_COR. A configuration request
@@ -905,8 +963,9 @@ the message merges with one already pending (section 10.2).
 -------------
 
 The switch writes each error message as a 4-dword Msg without data: routing
-000b (to the root complex), TC 0, attributes 0, the detecting bridge's ID as
-Requester ID and bytes 8 to 15 zero. The upstream bridge's ID is its captured
+000b (to the root complex), TC 0, attributes 0, Tag 0, the detecting
+bridge's ID as Requester ID and bytes 8 to 15 zero. The upstream bridge's ID is
+its captured
 bus, device 0, function 0, and downstream bridge k's ID is the internal bus,
 device k-1, function 0. The message codes are listed in the following table.
 
@@ -1096,7 +1155,10 @@ OR of the wires that drive it. The switch keeps the state last sent upstream
 for each of the four wires. While the aggregate differs from that state, the
 lowest differing wire is sent to port 0 as Assert_INTx or Deassert_INTx, and
 its sent state changes when the message is handed to the local writer. The
-message is a 4-dword Msg without data, routing 100b (local), code 20h + w or
+wire and the message are chosen when the message is requested and held until
+the local writer takes it, so a lower wire that starts to differ meanwhile is
+sent after it. The message is a 4-dword Msg without data, routing 100b (local),
+code 20h + w or
 24h + w, the upstream bridge's ID as Requester ID, TC 0, attributes 0, Tag 0
 and bytes 8 to 15 zero.
 
@@ -1132,8 +1194,9 @@ received on an awaited port clears its mark, and a mark is cleared and cannot
 be set while the port's ``link_up`` is low. A mark set by a PME_Turn_Off wins
 over a PME_TO_Ack from the same port in the same cycle.
 When no port is awaited any more, the switch sends one PME_TO_Ack to port 0:
-a 4-dword Msg without data, routing 101b (gathered), code 1Bh, the upstream
-bridge's ID as Requester ID. A PME_Turn_Off that no downstream port receives
+a 4-dword Msg without data, routing 101b (gathered), code 1Bh, TC 0,
+attributes 0, Tag 0, the upstream bridge's ID as Requester ID and bytes 8 to
+15 zero. A PME_Turn_Off that no downstream port receives
 is answered at once in the same way. A PME_TO_Ack on a port that is not
 awaited is discarded. A PME_Turn_Off received while ports are still awaited
 adds its own ports, and one PME_TO_Ack answers both. A PME_Turn_Off received
@@ -1156,7 +1219,8 @@ is merged with it, and a request still waiting when ``link_up`` falls is
 dropped. A message already queued when the link falls is dropped by the
 flush, or, if the writer queues it after the flush has ended, it is sent
 after the link comes back, beside the one its link-up sends. The message is a MsgD of one dword: routing 100b,
-code 50h, TC 0, Length 1, Requester ID of bridge k, data byte 0 the Slot Power
+code 50h, TC 0, attributes 0, Tag 0, Length 1, Requester ID of bridge k, data
+byte 0 the Slot Power
 Limit Value (19h), data byte 1 the Scale (00b), data bytes 2 and 3 zero.
 
 11.6 Broadcast
