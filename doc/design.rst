@@ -180,13 +180,13 @@ Ingress 1 to 4            15 cycles            13
 Local writer              7 cycles             7
 Egress 0                  7 cycles             7
 Egress 1 to 4             15 cycles            13
-Discard engine            7 cycles             not measured
+Discard engine            47 cycles            not measured
 Head free                 47 cycles            19
 ========================= ==================== ==================
 
-A head free can find the discard engine and the four other head frees
-granted ahead of it, each after its own worst wait, which gives 5 x 8 + 7
-cycles. The measured figures are the largest seen in the store unit tests
+A head free or the discard engine can find the five other requests of the
+last reader slot granted ahead of it, each after its own worst wait, which
+gives 5 x 8 + 7 cycles. The measured figures are the largest seen in the store unit tests
 ``test_bank_contention`` and ``test_pair_contention``, in which all six
 writers and five readers run at full rate, and every store unit test checks
 the bounds. ``test_egress0_ahead_of_pairs`` has the pair members write chains
@@ -1116,19 +1116,17 @@ Case                                            Measured                      Ru
 One endpoint writing 512-byte writes upstream   63.0 Gb/s, window 9 / 288     Flow control rate run
 Four endpoints writing together                 109.8 Gb/s, 27.5 Gb/s each    Flow control rate run
 Four endpoints after port 1 alone at its cap    110.2 Gb/s, 27.5 to 27.7 Gb/s Flow control rate run
-Four endpoints, ``test_dma_write_four_ports``   108.3 Gb/s (87% of the link), Top level
-                                                0.998 to 1.002 of an equal
-                                                share, windows 4 / 128 each
+Four endpoints, ``test_dma_write_four_ports``   123.5 Gb/s (99.5% of the      Top level
+                                                link), 0.998 to 1.002 of an
+                                                equal share, windows 4 / 128
+                                                each
 Spend of a whole window to the grown request    4 cycles, every growable      Flow control unit
                                                 class                         test
 =============================================== ============================= =====================
 
-With four endpoints the upstream egress, not the credits, sets the rate. Each
-port waits for credits about 58% of the time while most of its window sits in
-the store behind the upstream egress, and a build with eight more pool steps
-(6 headers per port) delivered the same 215 TLPs per port in the 20,000
-measured cycles. The four-port case therefore stays below 95% of the upstream
-link until the upstream egress reads faster under the writes of ports 1 to 4.
+With four endpoints the upstream egress, not the credits, sets the rate. It
+carries 99.5% of the upstream link because egress 0 goes ahead of the pair
+writers on its banks (section 2.2).
 
 5.3 Registers
 -------------
@@ -1395,7 +1393,8 @@ high in cycle h+3.
 ``csw_cfg`` holds the configuration spaces of the five bridges and presents
 the routing fields of each (``bridge_cfg_t``) and its error controls
 (``bridge_err_cfg_t``). It serves one request at a time. Type 0 requests go to
-the upstream bridge, which captures its bus number from every Type 0 write.
+the upstream bridge, which captures its bus number from every Type 0 write to
+function 0.
 Type 1 requests on the internal bus reach downstream bridge device+1 for
 function 0, and get UR otherwise. The completion is offered to the local
 writer, which writes it into the request's head cell and enqueues it on port
@@ -1446,8 +1445,9 @@ Writable and status bits, upstream bridge 224          Register bits of the regi
 Same, each downstream bridge              234          Register bits (225 without hot-plug or
                                                        INTx, which remove Interrupt Line and
                                                        Interrupt Disable)
-Upstream bridge's own bus                 8            Captured from every Type 0 write, for
-                                                       the bridge's Completer and Requester IDs
+Upstream bridge's own bus                 8            Captured from every Type 0 write to
+                                                       function 0, for the bridge's Completer
+                                                       and Requester IDs
 Sequencing state                          2            Accept, read and completion cycles
 Write, UR, target bridge and slot         10           Accept to read, read to enqueue
 Head cell, Requester ID, Tag, TC,         46           Accept to enqueue, for the completion
@@ -1750,9 +1750,13 @@ to 6,961), because the decoders are mostly logic.
 
 Timing is closed in the RTL at 600 MHz. The ports of ``csw_top`` have 30% of
 the period as input delay and 30% as output delay, so every port input feeds
-a register through little logic and every output comes from a flop. Inside
-the core, the store grants its writers, readers and head frees in the cycle
-of the request, and flow control judges growth from a credit return in the
+a register through little logic and every output but three comes from a
+flop. The three pass inputs of the same cycle through a few gates, which fit
+in the 40% of the period left between the two delays: ``rx_ready`` depends on
+``link_up`` and ``i_rst_n``, ``link_enable`` on ``i_rst_n``, and ``tx_valid``
+on ``link_up``. Inside the core, the store grants its writers, readers and
+head frees in the cycle of the request, and flow control judges growth from a
+credit return in the
 cycle it arrives, so those paths cross three units between flops and do not
 fit a budget of 30% at each unit's ports (section 13.4). The egress registers ``i_link_up`` before its launch decision, the
 queue takes enqueues on registered state and stamps them one cycle later, and
@@ -2047,8 +2051,8 @@ budget does not allow for:
   routing, and the paths to the step registers of ``u_pool`` by 50 ps.
 
 In ``csw_top`` these paths start and end at flops of the neighbouring
-units, and the whole design meets setup with 179 ps to spare before
-placement (``make synth``).
+units, and the whole design meets setup before placement (``make synth``,
+section 10).
 
 13.5 Not Covered
 ----------------
