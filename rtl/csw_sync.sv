@@ -11,8 +11,9 @@ module csw_sync #(
   output logic [WIDTH-1:0] o_sync
 );
 
-  // A library synchronizer cell replaces these two stages at layout, so they
-  // stay a plain pair of flops with no logic between them.
+  // Two ordinary library flops, because ASAP7 has no synchronizer cell and
+  // no flow step inserts one. The synchronous reset puts a gate in front of
+  // each stage, which takes part of the first stage's settling time.
   logic [WIDTH-1:0] meta_r;
   logic [WIDTH-1:0] sync_r;
 
