@@ -236,7 +236,7 @@ module csw_cfg
   logic [   BRIDGE_W-1:0] target_r;
   logic [     CELL_W-1:0] head_cell_r;
   logic [           15:0] req_id_r;
-  logic [            7:0] tag_r;
+  logic [      TAG_W-1:0] tag_r;
   logic [            2:0] tc_r;
   logic [            2:0] attr_r;
   logic [TLP_DCRED_W-1:0] req_data_r;

@@ -201,25 +201,25 @@ module csw_egress_slots
   // Link-down flush
   // ===========================================================================
   if (FLUSH_EN) begin : g_flush
-    logic [ 1:0]      tlp_cls_r    [TLP_SLOTS];
-    logic             tlp_drop_r   [TLP_SLOTS];
-    logic             end_drop;
-    logic             out_np;
-    logic [ 1:0]      head_cls;
-    logic             head_drop;
-    logic             drop_valid_r;
-    logic             drop_cpl_r;
-    logic             hdr_load;
-    logic             ur_hold_set;
-    logic             ur_hold_r;
+    logic [      1:0]      tlp_cls_r    [TLP_SLOTS];
+    logic                  tlp_drop_r   [TLP_SLOTS];
+    logic                  end_drop;
+    logic                  out_np;
+    logic [      1:0]      head_cls;
+    logic                  head_drop;
+    logic                  drop_valid_r;
+    logic                  drop_cpl_r;
+    logic                  hdr_load;
+    logic                  ur_hold_set;
+    logic                  ur_hold_r;
     // verilator lint_off UNUSEDSIGNAL
     // Only the TC, attribute, requester and tag bits are taken
-    logic [ 7:0][7:0] first_bytes;
+    logic [      7:0][7:0] first_bytes;
     // verilator lint_on UNUSEDSIGNAL
-    logic [15:0]      hdr_req_id_r;
-    logic [ 7:0]      hdr_tag_r;
-    logic [ 2:0]      hdr_tc_r;
-    logic [ 2:0]      hdr_attr_r;
+    logic [     15:0]      hdr_req_id_r;
+    logic [TAG_W-1:0]      hdr_tag_r;
+    logic [      2:0]      hdr_tc_r;
+    logic [      2:0]      hdr_attr_r;
 
     // A TLP is sent only when its end beat leaves on an open stream
     assign end_drop = !tx_open;
@@ -282,7 +282,7 @@ module csw_egress_slots
         hdr_tc_r     <= first_bytes[1][6:4];
         hdr_attr_r   <= {first_bytes[1][2], first_bytes[2][5:4]};
         hdr_req_id_r <= {first_bytes[4], first_bytes[5]};
-        hdr_tag_r    <= first_bytes[6];
+        hdr_tag_r    <= {first_bytes[1][7], first_bytes[1][3], first_bytes[6]};
       end
     end
 

@@ -249,9 +249,9 @@ module csw_err_writer
   assign cpl_dw0 = {
     job.with_data ? FMT_3DW_DATA : FMT_3DW,
     TYPE_CPL,
-    1'b0,  // T9
+    job.tag[9],  // T9
     job.tc,
-    1'b0,  // T8
+    job.tag[8],  // T8
     job.attr[2],  // IDO
     1'b0,  // LN
     1'b0,  // TH
@@ -262,7 +262,7 @@ module csw_err_writer
     job.with_data ? 10'd1 : 10'd0
   };
   assign cpl_dw1 = {job.cpl_id, job.status, 1'b0, job.byte_count};
-  assign cpl_dw2 = {job.req_id, job.tag, 1'b0, job.lower_addr};
+  assign cpl_dw2 = {job.req_id, job.tag[7:0], 1'b0, job.lower_addr};
 
   // TC 0, no attributes, Tag 0, Length 1 for a MsgD and 0 for a Msg
   assign msg_dw0 = {

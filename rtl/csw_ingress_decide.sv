@@ -414,7 +414,7 @@ module csw_ingress_decide
       o_cfg_req.write     = cfg_r.write;
       o_cfg_req.wdata     = cfg_r.wdata;
       o_cfg_req.req_id    = d4_req_id_r;
-      o_cfg_req.tag       = d4_tag_r;
+      o_cfg_req.tag       = {d4_tag9_r, d4_tag8_r, d4_tag_r};
       o_cfg_req.tc        = d4_tc_r;
       o_cfg_req.attr      = d4_attr_r;
       o_cfg_req.req_data  = TLP_DCRED_W'(d4_ret_data_r);

@@ -100,6 +100,8 @@ package csw_pkg;
   localparam logic [2:0] CPL_CRS = 3'b010;
   localparam logic [2:0] CPL_CA = 3'b100;
 
+  localparam int TAG_W = 10;  // {T9, T8, byte 6}
+
   // ---------------------------------------------------------------------------
   // Store cell link entry
   // ---------------------------------------------------------------------------
@@ -169,7 +171,7 @@ package csw_pkg;
     logic                   write;
     logic [31:0]            wdata;      // byte order as on the wire
     logic [15:0]            req_id;
-    logic [7:0]             tag;
+    logic [TAG_W-1:0]       tag;
     logic [2:0]             tc;
     logic [2:0]             attr;       // {ido, ro, ns}
     logic [TLP_DCRED_W-1:0] req_data;   // data credits of the request
@@ -188,7 +190,7 @@ package csw_pkg;
     logic [11:0]            byte_count;
     logic [6:0]             lower_addr;
     logic [15:0]            req_id;
-    logic [7:0]             tag;
+    logic [TAG_W-1:0]       tag;
     logic [2:0]             tc;
     logic [2:0]             attr;
     logic [SRC_W-1:0]       ret_src;
@@ -305,7 +307,7 @@ package csw_pkg;
     logic [1:0]             ret_cls;
     logic [TLP_DCRED_W-1:0] ret_data;
     logic [15:0]            req_id;
-    logic [7:0]             tag;
+    logic [TAG_W-1:0]       tag;
     logic [2:0]             tc;
     logic [2:0]             attr;       // {ido, ro, ns}
   } ur_req_t;

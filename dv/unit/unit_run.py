@@ -119,10 +119,10 @@ def field(word: int, index: int, width: int) -> int:
 
 CFG_REQ = [("head_cell", 10), ("type1", 1), ("bus", 8), ("dev", 5), ("func", 3),
            ("reg_num", 10), ("first_be", 4), ("write", 1), ("wdata", 32), ("req_id", 16),
-           ("tag", 8), ("tc", 3), ("attr", 3), ("req_data", 6)]
+           ("tag", 10), ("tc", 3), ("attr", 3), ("req_data", 6)]
 
 CPL_GEN = [("head_cell", 10), ("port", 3), ("cpl_id", 16), ("status", 3), ("with_data", 1),
-           ("data", 32), ("byte_count", 12), ("lower_addr", 7), ("req_id", 16), ("tag", 8),
+           ("data", 32), ("byte_count", 12), ("lower_addr", 7), ("req_id", 16), ("tag", 10),
            ("tc", 3), ("attr", 3), ("ret_src", 3), ("ret_cls", 2), ("ret_data", 6)]
 
 BRIDGE_CFG = [("io_en", 1), ("mem_en", 1), ("bus_master", 1), ("serr_en", 1),

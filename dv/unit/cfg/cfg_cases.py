@@ -160,8 +160,8 @@ class CfgEnv:
     async def access(self, write: bool, reg: int, data: int = 0, be: int = 0xF, type1: int = 0,
                      bus: int = 0, dev: int = 0, func: int = 0, ready_delay: int = 0,
                      check_visible=None, err_set: int = 0) -> dict:
-        self.tag = (self.tag + 1) & 0xFF
-        request = dict(head_cell=0x155 + self.tag, type1=type1, bus=bus, dev=dev, func=func,
+        self.tag = (self.tag + 1) & 0x3FF
+        request = dict(head_cell=(0x155 + self.tag) & 0x3FF, type1=type1, bus=bus, dev=dev, func=func,
                        reg_num=reg, first_be=be, write=int(write), wdata=data,
                        req_id=0x0100, tag=self.tag, tc=0, attr=0b010, req_data=1 if write else 0)
         self.dut.i_req.value = pack(CFG_REQ, request)

@@ -20,7 +20,8 @@ LOCAL_CELLS = 8
 WAIT_CYCLES = 200                                # cycle watchdog of every handshake
 
 UR_REQ = [("head_cell", 10), ("ret_src", 3), ("ret_cls", 2), ("ret_data", 6), ("req_id", 16),
-          ("tag", 8), ("tc", 3), ("attr", 3)]
+          ("tag", 10), ("tc", 3), ("attr", 3)]
+UR_REQ_BITS = sum(width for _, width in UR_REQ)
 ERR_CFG = [("bdf", 16), ("serr_en", 1), ("parity_resp", 1), ("bc_serr_en", 1),
            ("bc_parity_resp", 1), ("cor_rep_en", 1), ("nonfatal_rep_en", 1), ("fatal_rep_en", 1),
            ("ur_rep_en", 1), ("link_disable", 1)]
@@ -33,10 +34,12 @@ def expected_cell(cpl: dict) -> bytes:
     """Completion TLP bytes in link order, as the base specification lays them out."""
     fmt = 0b010 if cpl["with_data"] else 0b000
     attr = cpl["attr"]
-    dw0 = (fmt << 29) | (0b01010 << 24) | (cpl["tc"] << 20) | ((attr >> 2) << 18) \
-        | ((attr & 3) << 12) | (1 if cpl["with_data"] else 0)
+    tag = cpl["tag"]
+    dw0 = (fmt << 29) | (0b01010 << 24) | ((tag >> 9) << 23) | (cpl["tc"] << 20) \
+        | (((tag >> 8) & 1) << 19) | ((attr >> 2) << 18) | ((attr & 3) << 12) \
+        | (1 if cpl["with_data"] else 0)
     dw1 = (cpl["cpl_id"] << 16) | (cpl["status"] << 13) | cpl["byte_count"]
-    dw2 = (cpl["req_id"] << 16) | (cpl["tag"] << 8) | cpl["lower_addr"]
+    dw2 = (cpl["req_id"] << 16) | ((tag & 0xFF) << 8) | cpl["lower_addr"]
     tlp = b"".join(dw.to_bytes(4, "big") for dw in (dw0, dw1, dw2))
     if cpl["with_data"]:
         tlp += cpl["data"].to_bytes(4, "little")
@@ -72,7 +75,7 @@ async def test_write_then_enqueue(dut):
                    status=rng.choice((0, 1)), with_data=with_data,
                    data=rng.randrange(1 << 32) if with_data else 0,
                    byte_count=4 if with_data else 0, lower_addr=0, req_id=rng.randrange(1 << 16),
-                   tag=rng.randrange(256), tc=rng.randrange(8), attr=rng.randrange(8),
+                   tag=rng.randrange(1 << 10), tc=rng.randrange(8), attr=rng.randrange(8),
                    ret_src=rng.randrange(5), ret_cls=1, ret_data=rng.randrange(2))
         await RisingEdge(dut.i_clk)
         dut.i_cpl.value = pack(CPL_GEN, cpl)
@@ -278,8 +281,8 @@ class ErrEnv:
     async def offer_ur(self, port: int, ur: dict):
         """One UR handoff from egress port, held until taken."""
         dut = self.dut
-        mask = ((1 << 51) - 1) << (51 * port)
-        self.shadow["i_ur"] = (self.shadow["i_ur"] & ~mask) | (pack(UR_REQ, ur) << (51 * port))
+        mask = ((1 << UR_REQ_BITS) - 1) << (UR_REQ_BITS * port)
+        self.shadow["i_ur"] = (self.shadow["i_ur"] & ~mask) | (pack(UR_REQ, ur) << (UR_REQ_BITS * port))
         dut.i_ur.value = self.shadow["i_ur"]
         self.set_bit("i_ur_valid", port, 1)
         for _ in range(5 * WAIT_CYCLES):
@@ -317,7 +320,7 @@ class ErrEnv:
 def random_ur(rng: random.Random, port: int) -> dict:
     return dict(head_cell=rng.randrange(1024), ret_src=rng.choice([p for p in range(PORTS) if p != port]),
                 ret_cls=CLS_NP, ret_data=rng.randrange(3), req_id=rng.randrange(1 << 16),
-                tag=rng.randrange(256), tc=rng.randrange(8), attr=rng.randrange(8))
+                tag=rng.randrange(1 << 10), tc=rng.randrange(8), attr=rng.randrange(8))
 
 
 def random_cpl(rng: random.Random) -> dict:
@@ -325,7 +328,7 @@ def random_cpl(rng: random.Random) -> dict:
     return dict(head_cell=rng.randrange(1024), port=0, cpl_id=rng.randrange(1 << 16),
                 status=rng.choice((0, 1)), with_data=with_data,
                 data=rng.randrange(1 << 32) if with_data else 0, byte_count=4 if with_data else 0,
-                lower_addr=0, req_id=rng.randrange(1 << 16), tag=rng.randrange(256), tc=rng.randrange(8),
+                lower_addr=0, req_id=rng.randrange(1 << 16), tag=rng.randrange(1 << 10), tc=rng.randrange(8),
                 attr=rng.randrange(8), ret_src=0, ret_cls=CLS_NP, ret_data=rng.randrange(2))
 
 

@@ -34,7 +34,7 @@ def value(signal) -> int:
 
 
 UR_REQ = [("head_cell", 10), ("ret_src", 3), ("ret_cls", 2), ("ret_data", 6),
-          ("req_id", 16), ("tag", 8), ("tc", 3), ("attr", 3)]
+          ("req_id", 16), ("tag", 10), ("tc", 3), ("attr", 3)]
 
 
 def link_word(next0: int, next1: int, last: bool, dw_count: int) -> int:
@@ -43,17 +43,19 @@ def link_word(next0: int, next1: int, last: bool, dw_count: int) -> int:
 
 def header_dwords(req_id: int, tag: int, tc: int, attr: int, fmt_type: int = 0x00) -> list:
     """First two header dwords of a request as they sit in a cell (wire byte order)."""
-    byte1 = (tc << 4) | (((attr >> 2) & 1) << 2)
+    byte1 = ((tag >> 9) << 7) | (tc << 4) | (((tag >> 8) & 1) << 3) | (((attr >> 2) & 1) << 2)
     byte2 = (attr & 3) << 4
     dw0 = fmt_type | (byte1 << 8) | (byte2 << 16) | (1 << 24)
-    dw1 = (req_id >> 8) | ((req_id & 0xFF) << 8) | (tag << 16) | (0x0F << 24)
+    dw1 = (req_id >> 8) | ((req_id & 0xFF) << 8) | ((tag & 0xFF) << 16) | (0x0F << 24)
     return [dw0, dw1]
 
 
 def header_fields(data: list) -> dict:
-    """Requester ID, tag, TC and attributes {IDO, RO, NS} from stored header dwords."""
+    """Requester ID, tag (T9, T8 and byte 6), TC and attributes {IDO, RO, NS}
+    from stored header dwords."""
     byte = [(data[k // 4] >> (8 * (k % 4))) & 0xFF for k in range(8)]
-    return dict(req_id=(byte[4] << 8) | byte[5], tag=byte[6], tc=(byte[1] >> 4) & 7,
+    tag = (((byte[1] >> 7) & 1) << 9) | (((byte[1] >> 3) & 1) << 8) | byte[6]
+    return dict(req_id=(byte[4] << 8) | byte[5], tag=tag, tc=(byte[1] >> 4) & 7,
                 attr=(((byte[1] >> 2) & 1) << 2) | ((byte[2] >> 4) & 3))
 
 
