@@ -328,6 +328,24 @@ async def test_unsupported(dut):
         assert env.bridge(index)["sub_bus"] == 0, "a UR write reached a bridge"
 
 
+@cocotb.test()
+async def test_extended_tags(dut):
+    """Read, write and UR completions of requests with Tag[9:8] = 01b, 10b
+    and 11b carry the whole tag."""
+    env = CfgEnv(dut)
+    await env.start()
+    for tag in (0x15A, 0x2A5, 0x3C3):
+        env.tag = tag - 1
+        cpl = await env.access(False, 0x00)
+        assert cpl["tag"] == tag and cpl["status"] == CPL_SC
+        env.tag = tag - 1
+        cpl = await env.access(True, 0x06, 0x0002_0201, bus=1)
+        assert cpl["tag"] == tag and cpl["status"] == CPL_SC
+        env.tag = tag - 1
+        cpl = await env.access(False, 0x00, type1=1, bus=2, dev=31)
+        assert cpl["tag"] == tag and cpl["status"] == CPL_UR
+
+
 # -----------------------------------------------------------------------------
 # Capabilities and register attributes
 # -----------------------------------------------------------------------------

@@ -532,6 +532,47 @@ async def test_completions_and_flush_ur_interleaved(dut):
     assert not any(w["pop"] for w in env.writes), "a completion took a new cell"
 
 
+def tag_bytes(cell: bytes) -> tuple[int, int]:
+    """Tag[9:8] from T9 and T8 of byte 1, and Tag[7:0] from byte 10."""
+    return ((cell[1] >> 6) & 2) | ((cell[1] >> 3) & 1), cell[10]
+
+
+@cocotb.test()
+async def test_extended_tags(dut):
+    """Configuration completions and flush UR completions of requests with
+    Tag[9:8] = 01b, 10b and 11b carry the whole tag, T9 and T8 included."""
+    env = ErrEnv(dut, 18)
+    await env.start()
+    port = 4
+    env.set_bit("i_rx_idle", port, 0)
+    await env.link_down(port)
+    tags = (0x15A, 0x2A5, 0x3C3)
+
+    cpls = []
+    for index, tag in enumerate(tags):
+        cpl = random_cpl(env.rng)
+        cpl.update(head_cell=200 + index, tag=tag, tc=0, attr=0)
+        cpls.append(cpl)
+        await env.offer_cpl(cpl)
+    urs = []
+    for index, tag in enumerate(tags):
+        ur = random_ur(env.rng, port)
+        ur.update(head_cell=300 + index, tag=tag, tc=0, attr=0)
+        urs.append(ur)
+        await env.offer_ur(port, ur)
+    await env.cycles(20)
+
+    for item in cpls + urs:
+        writes = [w for w in env.writes if w["cell"] == item["head_cell"]]
+        assert len(writes) == 1, f"cell {item['head_cell']} written {len(writes)} times"
+        assert tag_bytes(writes[0]["data"]) == (item["tag"] >> 8, item["tag"] & 0xFF), \
+            f"tag {item['tag']:03x} written as {writes[0]['data'][:12].hex()}"
+    for cpl in cpls:
+        check_completion(env, cpl, stamp_src=SRC_LOCAL, ro=0)
+    for ur in urs:
+        check_completion(env, ur_completion(ur, env.err_cfg[port]["bdf"]), stamp_src=port, ro=0)
+
+
 @cocotb.test()
 async def test_flush_ur_bus_taken_at_grant(dut):
     """A bus number written while a flush UR waits for its cell write does not

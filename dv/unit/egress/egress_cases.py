@@ -891,6 +891,49 @@ async def test_flush_request_handover(dut):
 
 
 @cocotb.test()
+async def test_flush_extended_tags(dut):
+    """Dropped requests with Tag[9:8] = 01b, 10b and 11b are handed over with
+    the whole tag, taken from T9 and T8 of header byte 1 and from byte 6."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 16)
+    await env.reset()
+    if not flush_port(env):
+        return
+    env.link_down.update(range(2, 100000))
+    headers = [dict(req_id=0x0208, tag=0x15A, tc=0, attr=0b000),
+               dict(req_id=0x0210, tag=0x2A5, tc=7, attr=0b111),
+               dict(req_id=0x0218, tag=0x3C3, tc=2, attr=0b010)]
+    for header in headers:
+        env.add_tlp(cls=CLS_NP, cells=1, header=header)
+    for _ in range(4):
+        await env.step()
+    env.flushing = True
+    env.ur_rate = 0.0
+
+    # Each request is checked while it waits at the head, then let go
+    for index, header in enumerate(headers):
+        for _ in range(200):
+            await env.step()
+            if value(dut.o_ur_valid):
+                break
+        tlp = env.freeing[0] if env.freeing else None
+        if tlp is None or tlp.number != index or not value(dut.o_ur_valid):
+            raise CheckError(f"dropped request {index} is not presented")
+        got = unpack(UR_REQ, value(dut.o_ur))
+        if got["tag"] != header["tag"]:
+            raise CheckError(f"request {index} handed over with tag {got['tag']:#05x}, "
+                             f"expected {header['tag']:#05x}")
+        expect = dict(head_cell=tlp.cells[0], **tlp.ret, **header)
+        if got != expect:
+            raise CheckError(f"handover {got}, expected {expect}")
+        env.ur_rate = 1.0
+        await env.step()
+        env.ur_rate = 0.0
+    await settle_idle(env, 2000)
+    env.check_end()
+    assert env.urs == 3 and env.done == 0
+
+
+@cocotb.test()
 async def test_link_down_each_class(dut):
     """Link-up falls in mid-transmission of a posted, a non-posted and a completion TLP."""
     env = EgressEnv(dut, cocotb.RANDOM_SEED + 12)
