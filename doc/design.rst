@@ -1305,7 +1305,7 @@ Pending slot             25              25      A launch during the last reads 
                                                  the TLP ahead
 TLP slots                4 x 21          3 x 24  From launch to head free
 Credit return            11              11      Until ``i_ret_ready``
-Request header fields    none            30      From a request's first beat to
+Request header fields    none            32      From a request's first beat to
                                                  its handover
 ======================== =============== ======= =================================
 
@@ -1450,7 +1450,7 @@ Upstream bridge's own bus                 8            Captured from every Type 
                                                        the bridge's Completer and Requester IDs
 Sequencing state                          2            Accept, read and completion cycles
 Write, UR, target bridge and slot         10           Accept to read, read to enqueue
-Head cell, Requester ID, Tag, TC,         46           Accept to enqueue, for the completion
+Head cell, Requester ID, Tag, TC,         48           Accept to enqueue, for the completion
 attributes and request credits                         header and descriptor
 Read data                                 32           Read cycle to enqueue, so a status bit set
                                                        after the read does not change it
