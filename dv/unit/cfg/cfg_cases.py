@@ -160,8 +160,8 @@ class CfgEnv:
     async def access(self, write: bool, reg: int, data: int = 0, be: int = 0xF, type1: int = 0,
                      bus: int = 0, dev: int = 0, func: int = 0, ready_delay: int = 0,
                      check_visible=None, err_set: int = 0) -> dict:
-        self.tag = (self.tag + 1) & 0xFF
-        request = dict(head_cell=0x155 + self.tag, type1=type1, bus=bus, dev=dev, func=func,
+        self.tag = (self.tag + 1) & 0x3FF
+        request = dict(head_cell=(0x155 + self.tag) & 0x3FF, type1=type1, bus=bus, dev=dev, func=func,
                        reg_num=reg, first_be=be, write=int(write), wdata=data,
                        req_id=0x0100, tag=self.tag, tc=0, attr=0b010, req_data=1 if write else 0)
         self.dut.i_req.value = pack(CFG_REQ, request)
@@ -326,6 +326,24 @@ async def test_unsupported(dut):
             assert cpl["cpl_id"] == 7 << 8, f"{kwargs}: completer {cpl['cpl_id']:#x}"
     for index in range(1, 5):
         assert env.bridge(index)["sub_bus"] == 0, "a UR write reached a bridge"
+
+
+@cocotb.test()
+async def test_extended_tags(dut):
+    """Read, write and UR completions of requests with Tag[9:8] = 01b, 10b
+    and 11b carry the whole tag."""
+    env = CfgEnv(dut)
+    await env.start()
+    for tag in (0x15A, 0x2A5, 0x3C3):
+        env.tag = tag - 1
+        cpl = await env.access(False, 0x00)
+        assert cpl["tag"] == tag and cpl["status"] == CPL_SC
+        env.tag = tag - 1
+        cpl = await env.access(True, 0x06, 0x0002_0201, bus=1)
+        assert cpl["tag"] == tag and cpl["status"] == CPL_SC
+        env.tag = tag - 1
+        cpl = await env.access(False, 0x00, type1=1, bus=2, dev=31)
+        assert cpl["tag"] == tag and cpl["status"] == CPL_UR
 
 
 # -----------------------------------------------------------------------------

@@ -34,7 +34,7 @@ def value(signal) -> int:
 
 
 UR_REQ = [("head_cell", 10), ("ret_src", 3), ("ret_cls", 2), ("ret_data", 6),
-          ("req_id", 16), ("tag", 8), ("tc", 3), ("attr", 3)]
+          ("req_id", 16), ("tag", 10), ("tc", 3), ("attr", 3)]
 
 
 def link_word(next0: int, next1: int, last: bool, dw_count: int) -> int:
@@ -43,17 +43,19 @@ def link_word(next0: int, next1: int, last: bool, dw_count: int) -> int:
 
 def header_dwords(req_id: int, tag: int, tc: int, attr: int, fmt_type: int = 0x00) -> list:
     """First two header dwords of a request as they sit in a cell (wire byte order)."""
-    byte1 = (tc << 4) | (((attr >> 2) & 1) << 2)
+    byte1 = ((tag >> 9) << 7) | (tc << 4) | (((tag >> 8) & 1) << 3) | (((attr >> 2) & 1) << 2)
     byte2 = (attr & 3) << 4
     dw0 = fmt_type | (byte1 << 8) | (byte2 << 16) | (1 << 24)
-    dw1 = (req_id >> 8) | ((req_id & 0xFF) << 8) | (tag << 16) | (0x0F << 24)
+    dw1 = (req_id >> 8) | ((req_id & 0xFF) << 8) | ((tag & 0xFF) << 16) | (0x0F << 24)
     return [dw0, dw1]
 
 
 def header_fields(data: list) -> dict:
-    """Requester ID, tag, TC and attributes {IDO, RO, NS} from stored header dwords."""
+    """Requester ID, tag (T9, T8 and byte 6), TC and attributes {IDO, RO, NS}
+    from stored header dwords."""
     byte = [(data[k // 4] >> (8 * (k % 4))) & 0xFF for k in range(8)]
-    return dict(req_id=(byte[4] << 8) | byte[5], tag=byte[6], tc=(byte[1] >> 4) & 7,
+    tag = (((byte[1] >> 7) & 1) << 9) | (((byte[1] >> 3) & 1) << 8) | byte[6]
+    return dict(req_id=(byte[4] << 8) | byte[5], tag=tag, tc=(byte[1] >> 4) & 7,
                 attr=(((byte[1] >> 2) & 1) << 2) | ((byte[2] >> 4) & 3))
 
 
@@ -883,6 +885,49 @@ async def test_flush_request_handover(dut):
     if got != expect:
         raise CheckError(f"handover {got}, expected {expect}")
     env.ur_rate = 1.0
+    await settle_idle(env, 2000)
+    env.check_end()
+    assert env.urs == 3 and env.done == 0
+
+
+@cocotb.test()
+async def test_flush_extended_tags(dut):
+    """Dropped requests with Tag[9:8] = 01b, 10b and 11b are handed over with
+    the whole tag, taken from T9 and T8 of header byte 1 and from byte 6."""
+    env = EgressEnv(dut, cocotb.RANDOM_SEED + 16)
+    await env.reset()
+    if not flush_port(env):
+        return
+    env.link_down.update(range(2, 100000))
+    headers = [dict(req_id=0x0208, tag=0x15A, tc=0, attr=0b000),
+               dict(req_id=0x0210, tag=0x2A5, tc=7, attr=0b111),
+               dict(req_id=0x0218, tag=0x3C3, tc=2, attr=0b010)]
+    for header in headers:
+        env.add_tlp(cls=CLS_NP, cells=1, header=header)
+    for _ in range(4):
+        await env.step()
+    env.flushing = True
+    env.ur_rate = 0.0
+
+    # Each request is checked while it waits at the head, then let go
+    for index, header in enumerate(headers):
+        for _ in range(200):
+            await env.step()
+            if value(dut.o_ur_valid):
+                break
+        tlp = env.freeing[0] if env.freeing else None
+        if tlp is None or tlp.number != index or not value(dut.o_ur_valid):
+            raise CheckError(f"dropped request {index} is not presented")
+        got = unpack(UR_REQ, value(dut.o_ur))
+        if got["tag"] != header["tag"]:
+            raise CheckError(f"request {index} handed over with tag {got['tag']:#05x}, "
+                             f"expected {header['tag']:#05x}")
+        expect = dict(head_cell=tlp.cells[0], **tlp.ret, **header)
+        if got != expect:
+            raise CheckError(f"handover {got}, expected {expect}")
+        env.ur_rate = 1.0
+        await env.step()
+        env.ur_rate = 0.0
     await settle_idle(env, 2000)
     env.check_end()
     assert env.urs == 3 and env.done == 0
