@@ -255,8 +255,9 @@ The link layer reports each InitFC and UpdateFC received on ``pfc_*`` as a
 one-cycle pulse. An InitFC sets the class's header and data limits. A value of
 zero in an InitFC means infinite credits for that counter, which then ignores
 later UpdateFCs. An UpdateFC sets the limit of a finite counter. InitFC is
-exchanged while the link trains, so it is reported while ``link_up`` is still
-low, and the core keeps it. Partner limits are cleared when ``link_up``
+exchanged while the link trains, so it is reported while the raw ``link_up``
+is still low, and the core keeps it unless the link is stale (section 5.1).
+Partner limits are cleared when ``link_up``
 falls.
 
 The core transmits a TLP only when, with the base specification's modular test,
@@ -271,14 +272,15 @@ data and zero otherwise. No credit is ever overdrawn.
 5.1 Resets
 ----------
 
-While ``i_rst_n`` is low every port drives ``link_enable``, ``rx_ready``,
-``tx_valid``, ``updfc_req`` and ``hot_reset`` low, and the core discards all
-queued TLPs and all credit state. Every register returns to its reset value,
+While ``i_rst_n`` is low every port drives ``link_enable``, ``rx_ready`` and
+``tx_valid`` low, and from the first clock edge at which ``i_rst_n`` is
+sampled low also ``updfc_req`` and ``hot_reset``. The core discards all queued
+TLPs and all credit state. Every register returns to its reset value,
 the sticky ones included. ``link_enable`` rises at the first clock edge at
 which ``i_rst_n`` is sampled high, so the link layer restarts from InitFC. A
 reset of the core with the links up therefore takes every link down through
-``link_enable``, and the link layer must drop ``link_up``, at a time of its
-own choosing.
+``link_enable``, and the link layer must drop the raw ``link_up``, at a time
+of its own choosing.
 
 A link whose ``link_up`` is high in the last cycle of a reset of the core
 (``i_rst_n`` low or the port 0 link-down below) belongs to the old link and is
@@ -290,10 +292,11 @@ reset the core again. The link is used once ``link_up`` rises after that
 fall. A link whose ``link_up`` is low in the last cycle of the reset is not
 stale.
 
-Elsewhere in this specification a port's ``link_up`` stands for its usable
-link: ``link_up`` and ``link_enable`` high and the link not stale. Its rise
-and fall are the rise and fall of that condition, apart from the raw
-``link_up`` named in the flush end condition of section 5.2.
+Outside this paragraph and the one above, a port's ``link_up`` in this
+specification stands for its usable link: the ``link_up`` input and
+``link_enable`` high and the link not stale. Its rise and fall are the rise
+and fall of that condition. Where the input itself is meant, it is called the
+raw ``link_up``.
 
 When ``link_up`` of port 0 falls, the core is reset for 8 cycles, starting in
 the cycle after the fall, while the sticky registers keep their values. The
@@ -325,7 +328,7 @@ downstream bridge k or of the upstream bridge is set.
 -----------------------------
 
 While ``link_enable`` is low the link layer stays in DL_Inactive and discards
-its transmit and receive state. ``link_up`` may rise only while
+its transmit and receive state. The raw ``link_up`` may rise only while
 ``link_enable`` is high. When ``link_up`` of port n falls, the core abandons
 any partial TLP on that port's receive stream, clears its partner credits,
 and flushes the port. ``link_enable`` of port n is low from the cycle after
@@ -374,12 +377,13 @@ the ports they were routed to take them, which has no bound in the core. The
 lists of port n drain, while nothing else uses the store's bank slots or the local
 writer, within 5 cycles plus max(b, 5) cycles for each queued TLP of b beats
 on port n and 3 more cycles for each non-posted request among them. The flush
-ends at most 5 cycles after the later of the two times.
+ends at most 5 cycles after the later of the two times and of the fall of the
+raw ``link_up``, which the link layer chooses.
 
 Link Disable (Link Control bit 4 of downstream bridge n) holds ``link_enable``
 of port n low while it is set. Setting it while ``link_up`` is high flushes
-the port as a link-down does, and the flush ends only once ``link_up`` has
-fallen. Setting it while the link is down does not flush. ``link_enable``
+the port as a link-down does, and the flush ends only once the raw
+``link_up`` has fallen. Setting it while the link is down does not flush. ``link_enable``
 rises again in the cycle after Link Disable is cleared, if no flush is
 running.
 
@@ -394,7 +398,7 @@ decoded. That is the cycle after its header beat is transferred, or later
 while the header waits for a slot of the decode pipeline (on port 0 also for
 the configuration barrier or the replication reserve). On ports 1 to 4 it is
 at most one cycle later when the other port of the pair presents a header in
-the same cycle. The ``link_up`` inputs of the other ports in the snapshot are
+the same cycle. The link states of the other ports in the snapshot are
 sampled in the cycle the header beat is transferred. A configuration request received on port 0, read or write, is a
 barrier on that port: no TLP received on port 0 after it is routed until the
 request has been accepted by the configuration space (a write has then taken
