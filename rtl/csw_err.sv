@@ -47,6 +47,7 @@ module csw_err
   input  logic                     i_cfg_ur,
   input  logic     [     CELL_W:0] i_free_count,
   input  logic     [NUM_PORTS-1:0] i_link_up,
+  input  logic     [NUM_PORTS-1:0] i_link_live,
   output logic     [NUM_PORTS-1:0] o_link_enable,
 
   // Link-down flush
@@ -94,6 +95,7 @@ module csw_err
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_link_up     (i_link_up),
+    .i_link_live   (i_link_live),
     .i_link_disable(link_disable),
     .o_link_enable (o_link_enable),
     .o_flush       (o_flush),

@@ -11,6 +11,7 @@ module csw_err_flush
   input logic i_rst_n,
 
   input  logic [PORTS-1:0] i_link_up,
+  input  logic [PORTS-1:0] i_link_live,
   input  logic [PORTS-1:0] i_link_disable,
   output logic [PORTS-1:0] o_link_enable,
 
@@ -51,7 +52,7 @@ module csw_err_flush
   assign o_fc_restart[0]  = 1'b0;
 
   logic unused_up;
-  assign unused_up = i_link_up[0] ^ i_link_disable[0] ^ i_ur_busy[0] ^ i_enq_busy[0]
+  assign unused_up = i_link_up[0] ^ i_link_live[0] ^ i_link_disable[0] ^ i_ur_busy[0] ^ i_enq_busy[0]
                    ^ i_egr_idle[0] ^ i_port_empty[0] ^ i_ing_busy[0] ^ i_rx_idle[0]
                    ^ in_flush[0] ^ seen_idle[0] ^ routed_up[0];
 
@@ -65,7 +66,7 @@ module csw_err_flush
 
   for (genvar n = 1; n < PORTS; n++) begin : g_port
     state_e state_r;
-    logic   link_up_r;
+    logic   live_r;
     logic   seen_idle_r;
     logic   enable_r;
     logic   restart_r;
@@ -81,8 +82,11 @@ module csw_err_flush
       end
     end
 
-    // Link Disable while the link is up flushes as a link-down does
-    assign fall = link_up_r && (!i_link_up[n] || i_link_disable[n]);
+    // Link Disable while the link is up flushes as a link-down does. A flush
+    // starts only from the live link, so the late fall of a stale link_up
+    // starts none, while the idle mark and the end still wait for the raw
+    // link_up to fall.
+    assign fall = live_r && (!i_link_live[n] || i_link_disable[n]);
     assign idle_now = !i_link_up[n] && !i_ing_busy[n];
 
     // The link must be down as well, because a disabled link may still be
@@ -94,12 +98,12 @@ module csw_err_flush
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         state_r     <= S_UP;
-        link_up_r   <= 1'b0;
+        live_r      <= 1'b0;
         seen_idle_r <= 1'b0;
         enable_r    <= 1'b0;
         restart_r   <= 1'b0;
       end else begin
-        link_up_r <= i_link_up[n];
+        live_r    <= i_link_live[n];
         restart_r <= done;
         case (state_r)
           S_UP: begin
@@ -159,11 +163,10 @@ module csw_err_flush
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_ur_open[n] |-> o_flush[n] && seen_idle[n]);
     a_flush_on_fall :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-        o_link_enable[n]
-    ) && $fell(
-        i_link_up[n]
-    ) |=> o_flush[n]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(i_link_live[n]) |=> o_flush[n]);
+    a_flush_from_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !g_port[n].live_r && !o_flush[n] |=> !o_flush[n]);
   end
 `endif
 

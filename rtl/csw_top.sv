@@ -223,6 +223,8 @@ module csw_top
   logic [NUM_PORTS-1:0][DCRED_W-1:0]              pfc_data;
   logic [NUM_PORTS-1:0]                           link_up;
   logic [NUM_PORTS-1:0]                           link_enable;
+  logic [NUM_PORTS-1:0]                           link_live;
+  logic [NUM_PORTS-1:0]                           link_stale;
   logic [NUM_PORTS-1:0]                           hot_reset;
 
   // Slot signals, ports 1 to 4
@@ -251,7 +253,7 @@ module csw_top
   assign o_p0_cl_cpld     = cl_data[0][CLS_CPL];
   assign o_p0_updfc_req   = upd_req[0];
   assign upd_ack[0]       = i_p0_updfc_ack;
-  assign pfc_valid[0]     = i_p0_pfc_valid;
+  assign pfc_valid[0]     = i_p0_pfc_valid && !link_stale[0];
   assign pfc_init[0]      = i_p0_pfc_init;
   assign pfc_cls[0]       = i_p0_pfc_cls;
   assign pfc_hdr[0]       = i_p0_pfc_hdr;
@@ -283,7 +285,7 @@ module csw_top
   assign o_p1_cl_cpld     = cl_data[1][CLS_CPL];
   assign o_p1_updfc_req   = upd_req[1];
   assign upd_ack[1]       = i_p1_updfc_ack;
-  assign pfc_valid[1]     = i_p1_pfc_valid;
+  assign pfc_valid[1]     = i_p1_pfc_valid && !link_stale[1];
   assign pfc_init[1]      = i_p1_pfc_init;
   assign pfc_cls[1]       = i_p1_pfc_cls;
   assign pfc_hdr[1]       = i_p1_pfc_hdr;
@@ -320,7 +322,7 @@ module csw_top
   assign o_p2_cl_cpld     = cl_data[2][CLS_CPL];
   assign o_p2_updfc_req   = upd_req[2];
   assign upd_ack[2]       = i_p2_updfc_ack;
-  assign pfc_valid[2]     = i_p2_pfc_valid;
+  assign pfc_valid[2]     = i_p2_pfc_valid && !link_stale[2];
   assign pfc_init[2]      = i_p2_pfc_init;
   assign pfc_cls[2]       = i_p2_pfc_cls;
   assign pfc_hdr[2]       = i_p2_pfc_hdr;
@@ -357,7 +359,7 @@ module csw_top
   assign o_p3_cl_cpld     = cl_data[3][CLS_CPL];
   assign o_p3_updfc_req   = upd_req[3];
   assign upd_ack[3]       = i_p3_updfc_ack;
-  assign pfc_valid[3]     = i_p3_pfc_valid;
+  assign pfc_valid[3]     = i_p3_pfc_valid && !link_stale[3];
   assign pfc_init[3]      = i_p3_pfc_init;
   assign pfc_cls[3]       = i_p3_pfc_cls;
   assign pfc_hdr[3]       = i_p3_pfc_hdr;
@@ -394,7 +396,7 @@ module csw_top
   assign o_p4_cl_cpld     = cl_data[4][CLS_CPL];
   assign o_p4_updfc_req   = upd_req[4];
   assign upd_ack[4]       = i_p4_updfc_ack;
-  assign pfc_valid[4]     = i_p4_pfc_valid;
+  assign pfc_valid[4]     = i_p4_pfc_valid && !link_stale[4];
   assign pfc_init[4]      = i_p4_pfc_init;
   assign pfc_cls[4]       = i_p4_pfc_cls;
   assign pfc_hdr[4]       = i_p4_pfc_hdr;
@@ -548,9 +550,12 @@ module csw_top
   csw_rst u_rst (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
-    .i_up_link_up  (link_up[0]),
+    .i_link_up     (link_up),
+    .i_link_enable (link_enable),
     .o_rst_n_core  (rst_n_core),
-    .o_up_hot_reset(up_hot_reset)
+    .o_up_hot_reset(up_hot_reset),
+    .o_link_live   (link_live),
+    .o_link_stale  (link_stale)
   );
 
   // Port 0 is never flushed, because its link-down resets the core
@@ -578,7 +583,7 @@ module csw_top
     .i_rx_sop        (rx_sop[0]),
     .i_rx_eop        (rx_eop[0]),
     .i_bridge_cfg    (bridge_cfg),
-    .i_port_up       (link_up),
+    .i_port_up       (link_live),
     .i_cl_hdr        (cl_hdr[0]),
     .i_cl_data       (cl_data[0]),
     .o_cr_hdr        (cr_hdr[0]),
@@ -637,7 +642,7 @@ module csw_top
       .i_rx_sop        (rx_sop[p+1:p]),
       .i_rx_eop        (rx_eop[p+1:p]),
       .i_bridge_cfg    (bridge_cfg),
-      .i_port_up       (link_up),
+      .i_port_up       (link_live),
       .i_cl_hdr        (cl_hdr[p+1:p]),
       .i_cl_data       (cl_data[p+1:p]),
       .o_cr_hdr        (cr_hdr[p+1:p]),
@@ -746,7 +751,7 @@ module csw_top
   ) u_fc (
     .i_clk          (i_clk),
     .i_rst_n        (rst_n_core),
-    .i_link_up      (link_up),
+    .i_link_up      (link_live),
     .o_cl_hdr       (cl_hdr),
     .o_cl_data      (cl_data),
     .o_upd_req      (upd_req),
@@ -814,7 +819,7 @@ module csw_top
     .o_ret_cls      (egr_ret_cls[0]),
     .o_ret_data     (egr_ret_data[0]),
     .i_ret_ready    (egr_ret_ready[0]),
-    .i_link_up      (link_up[0]),
+    .i_link_up      (link_live[0]),
     .o_tx_valid     (tx_valid[0]),
     .i_tx_ready     (tx_ready[0]),
     .o_tx_data      (up_tx_data),
@@ -863,7 +868,7 @@ module csw_top
       .o_ret_cls      (egr_ret_cls[p]),
       .o_ret_data     (egr_ret_data[p]),
       .i_ret_ready    (egr_ret_ready[p]),
-      .i_link_up      (link_up[p]),
+      .i_link_up      (link_live[p]),
       .o_tx_valid     (tx_valid[p]),
       .i_tx_ready     (tx_ready[p]),
       .o_tx_data      (dn_tx_data[p-1]),
@@ -896,7 +901,7 @@ module csw_top
     .o_cpl_valid     (cpl_valid),
     .i_cpl_ready     (cpl_ready),
     .o_cpl           (cpl_gen),
-    .i_link_up       (link_up),
+    .i_link_up       (link_live),
     .o_bridge_cfg    (bridge_cfg),
     .o_hot_reset     (sec_reset),
     .o_up_sec_reset  (up_sec_reset),
@@ -940,7 +945,7 @@ module csw_top
     .i_clk           (i_clk),
     .i_rst_n         (rst_n_core),
     .i_svc_evt       (svc_evt),
-    .i_link_up       (link_up),
+    .i_link_up       (link_live),
     .i_attn_button   (attn_button),
     .i_presence      (presence),
     .i_mrl_open      (mrl_open),
@@ -995,6 +1000,7 @@ module csw_top
     .i_cfg_ur       (cfg_ur),
     .i_free_count   (free_count),
     .i_link_up      (link_up),
+    .i_link_live    (link_live),
     .o_link_enable  (link_enable),
     .i_ur_valid     (ur_valid),
     .o_ur_ready     (ur_ready),
@@ -1023,9 +1029,9 @@ module csw_top
   a_enable_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n && $past(!i_rst_n) |-> link_enable == '0);
   a_rx_closed_when_down :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rx_ready & ~link_up) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rx_ready & ~link_live) == '0);
   a_tx_quiet_when_down :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tx_valid & ~link_up) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tx_valid & ~link_live) == '0);
   a_rx_closed_in_reset :
   assert property (@(posedge i_clk) !rst_n_core |-> rx_ready == '0);
   a_enable_low_in_core_reset :
@@ -1035,6 +1041,12 @@ module csw_top
   a_hot_reset_up_down :
   assert property (@(posedge i_clk)
     up_hot_reset |-> (hot_reset[NUM_PORTS-1:1] == '1) && !rst_n_core);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_stale_chk
+    a_stale_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      link_stale[p] |-> !rx_ready[p] && !tx_valid[p] && (upd_req[p] == '0));
+  end
 `endif
 
 endmodule
