@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from unit_run import CPL_GEN, DESC, LINK, pack, unpack
 
@@ -50,7 +50,7 @@ async def test_write_then_enqueue(dut):
     dut.i_rst_n.value = 0
     for name in ("i_cpl_valid", "i_cpl", "i_pre_cell", "i_pre_valid", "i_wr_gnt", "i_disc_ready",
                  "i_enq_ready", "i_egr_ret_valid", "i_egr_ret_src", "i_egr_ret_data",
-                 "i_ing_evt", "i_free_count", "i_link_up", "i_sticky_rst_n", "i_ur_valid",
+                 "i_ing_evt", "i_free_count", "i_link_up", "i_link_live", "i_sticky_rst_n", "i_ur_valid",
                  "i_ur", "i_drop_valid", "i_drop_cls", "i_egr_idle", "i_port_empty",
                  "i_ing_busy", "i_ing_route_up", "i_rx_idle", "i_err_cfg", "i_cfg_ur",
                  "i_svc_msg_valid", "i_svc_msg"):
@@ -168,6 +168,7 @@ class ErrEnv:
         self.departures = []
         self.max_delay = 3
         self.block_writes = False
+        self.stale = 0
 
     async def start(self):
         dut = self.dut
@@ -188,6 +189,8 @@ class ErrEnv:
             getattr(dut, name).value = value
         self.drive_cfg()
         self.drive_pre()
+        dut.i_link_live.value = 0
+        cocotb.start_soon(self._live())
         for _ in range(4):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
@@ -195,6 +198,16 @@ class ErrEnv:
         cocotb.start_soon(self._store())
         cocotb.start_soon(self._monitor())
         await self.cycles(2)
+
+    async def _live(self):
+        """The live link of csw_rst: link_up and link_enable high and the link
+        not stale. A stale port stays stale until its link_up is low."""
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.i_clk)
+            link_up = self.shadow["i_link_up"]
+            dut.i_link_live.value = link_up & int(dut.o_link_enable.value) & ~self.stale
+            self.stale &= link_up
 
     def drive_cfg(self):
         word = 0
@@ -477,6 +490,63 @@ async def test_link_disable(dut):
     await ReadOnly()
     assert env.bit("o_link_enable", port) and not env.bit("o_flush", port)
     assert len(env.restarts) == 1
+
+
+@cocotb.test()
+async def test_stale_link(dut):
+    """Links still up from before the reset are stale: link_enable rises at the
+    first edge after reset, the late fall of a stale link_up flushes nothing,
+    Link Disable on a stale link does not flush, and the next link is flushed
+    at its fall as usual."""
+    env = ErrEnv(dut, 15)
+    env.stale = 0b11110
+    await env.start()
+    await ReadOnly()
+    assert int(dut.o_link_enable.value) == 0b11111 and int(dut.o_flush.value) == 0
+    assert int(dut.i_link_live.value) == 0b00001
+    await RisingEdge(dut.i_clk)
+
+    # Late falls of the stale links, one port at a time
+    for port in (2, 4, 1):
+        env.set_bit("i_link_up", port, 0)
+        await env.cycles(6)
+        await ReadOnly()
+        assert not env.bit("o_flush", port), f"late fall of stale port {port} started a flush"
+        assert env.bit("o_link_enable", port), f"port {port} disabled by a stale fall"
+        await RisingEdge(dut.i_clk)
+
+    # Link Disable while port 3's stale link is still up does not flush
+    port = 3
+    env.err_cfg[port]["link_disable"] = 1
+    env.drive_cfg()
+    await env.cycles(4)
+    await ReadOnly()
+    assert not env.bit("o_link_enable", port) and not env.bit("o_flush", port)
+    await RisingEdge(dut.i_clk)
+    env.set_bit("i_link_up", port, 0)
+    await env.cycles(3)
+    env.err_cfg[port]["link_disable"] = 0
+    env.drive_cfg()
+    await env.cycles(2)
+    await ReadOnly()
+    assert env.bit("o_link_enable", port) and not env.bit("o_flush", port)
+    await RisingEdge(dut.i_clk)
+    assert not env.restarts, f"restarts {env.restarts}"
+
+    # New links come up and are flushed at their fall
+    for port in (2, 3):
+        env.set_bit("i_link_up", port, 1)
+        await env.cycles(4)
+        await ReadOnly()
+        assert env.bit("i_link_live", port), f"new link of port {port} not live"
+        await RisingEdge(dut.i_clk)
+        await env.link_down(port)
+        await env.cycles(6)
+        await ReadOnly()
+        assert [p for p, _ in env.restarts][-1:] == [port], f"flush of port {port} did not end"
+        assert env.bit("o_link_enable", port)
+        await RisingEdge(dut.i_clk)
+    assert [p for p, _ in env.restarts] == [2, 3]
 
 
 # -----------------------------------------------------------------------------
