@@ -343,9 +343,9 @@ request and broadcast ports exist for port 0 only.
 3.1 Intake and cell buffer
 --------------------------
 
-``o_rx_ready`` is a flop gated only by reset and ``link_up``. It is computed
-from the next state of the buffer and of the parse stage, so a beat offered
-while ready is high always has a place. A beat is resolved (kept or skipped)
+``o_rx_ready`` is a flop gated only by reset and the port's live link
+(section 9.1). It is computed from the next state of the buffer and of the
+parse stage, so a beat offered while ready is high always has a place. A beat is resolved (kept or skipped)
 in the cycle after its transfer, when its TLP's header has been checked, and a
 cell is requested from the store in the cycle after its last beat is resolved.
 Cells of one TLP are requested in order, each carrying the two preallocated
@@ -1547,16 +1547,18 @@ given in the following table.
 ======= ============================================ ==========================
 State   Leaves when                                  Outputs
 ======= ============================================ ==========================
-UP      ``link_up`` falls, or Link Disable is set    ``link_enable`` high
-        while ``link_up`` was high                   unless Link Disable
+UP      the live link falls, or Link Disable is      ``link_enable`` high
+        set while the link was live                  unless Link Disable
 FLUSH   every end condition holds in one cycle       ``o_flush`` high,
                                                      ``link_enable`` low
 ======= ============================================ ==========================
 
-The end conditions of port n are the following:
+The live link is that of section 9.1. A stale link is never live, so the late
+fall of its ``link_up`` starts no flush. The end conditions of port n are the
+following:
 
-* ``link_up`` of port n is low (a disabled link can stay up for a while and
-  its ingress keeps receiving until it falls).
+* The raw ``link_up`` of port n is low (a disabled link can stay up for a
+  while after ``link_enable`` has fallen).
 * Ingress n has been seen idle at least once while the link was down.
 * No ingress holds a TLP whose routing saw port n up (``i_ing_route_up``).
 * Port n's lists are empty and egress n is idle.
@@ -1574,7 +1576,7 @@ its ``link_enable`` is high from the first cycle after reset. Every
 ``link_enable`` is low while the core is in reset, gated directly by the
 reset, so it is low in the first cycle of a core reset as well.
 
-Each of ports 1 to 4 holds five flops: the state, ``link_up`` one cycle
+Each of ports 1 to 4 holds five flops: the state, the live link one cycle
 earlier for the fall, the idle mark, the registered ``link_enable`` and the
 restart pulse. Port 0 holds its enable flop alone. Beside the sequencer,
 ``csw_err`` holds one flop for a configuration UR waiting to be counted and
@@ -1672,9 +1674,52 @@ core reset, so every link restarts from InitFC. ``csw_top`` drives
 ``hot_reset[k]`` from the Secondary Bus Reset of bridge k, the upstream
 bridge's Secondary Bus Reset, and the hold flop.
 
+9.1 Stale and Live Links
+------------------------
+
+A link layer may keep ``link_up`` high for any time after a core reset has
+taken its ``link_enable`` low, and that ``link_up`` belongs to the old link.
+``csw_rst`` keeps one stale flop per port. It loads ``link_up`` in every cycle
+of the core reset and clears in the cycle after ``link_up`` is sampled low,
+so a port whose ``link_up`` is high in the last cycle of a reset is stale
+until its link layer has dropped it. The flop needs no reset value of its
+own, because the core reset defines it. The live link of a port is
+``link_up`` and ``link_enable`` high with the stale flop clear, and it is
+what the core means by the link being up. The link state signals of
+``csw_rst`` are listed in the following table.
+
+================= === =========================================================
+Signal            Dir Meaning
+================= === =========================================================
+``i_link_up``     in  Raw ``link_up`` of each port
+``i_link_enable`` in  ``link_enable`` of each port, from ``csw_err``
+``o_link_live``   out ``link_up`` and ``link_enable`` high, stale flop clear
+``o_link_stale``  out Stale flop and ``link_up`` high
+================= === =========================================================
+
+``csw_top`` gives the live link to every unit input that stands for a usable
+link: ``i_port_up`` of the ingress, and ``i_link_up`` of flow control, the
+egress, the configuration space and the port services. A stale port
+therefore takes no beat, launches no TLP, requests no UpdateFC and reads as
+down in its bridge. The partner's ``pfc_valid`` is gated off while the port
+is stale. ``updfc_ack`` needs no gate, because the UpdateFC requests are held
+cleared while the link is not live. ``csw_err`` takes the raw ``link_up``
+and the live link. The flush
+starts at the fall of the live link, and its idle mark and end condition
+wait for the raw ``link_up`` to fall (section 8.2).
+
+Port 0's fall detect takes ``link_up`` with the stale flop clear, so the
+late fall of a stale port 0 link does not reset the core again. The link
+state costs five flops.
+
 Every ingress drives ``rx_ready`` from a register gated by the core reset and
-its port's ``link_up``, so no port accepts a beat while the logic behind it is
-in reset or its link is down. ``csw_top`` asserts this in every cycle.
+its port's live link, so no port accepts a beat while the logic behind it is
+in reset, its link is down or disabled, or its link is stale. ``csw_top``
+asserts this in every cycle, together with ``tx_valid`` low on a port whose
+link is not live and ``rx_ready``, ``tx_valid`` and ``updfc_req`` low on a
+stale port. ``csw_rst`` asserts that the fall of a stale port 0 link starts
+no core reset, and ``csw_err_flush`` that a flush starts only from a live
+link.
 
 10. Area and Timing
 ===================
@@ -1754,7 +1799,14 @@ a register through little logic and every output comes from a flop. Inside
 the core, the store grants its writers, readers and head frees in the cycle
 of the request, and flow control judges growth from a credit return in the
 cycle it arrives, so those paths cross three units between flops and do not
-fit a budget of 30% at each unit's ports (section 13.4). The egress registers ``i_link_up`` before its launch decision, the
+fit a budget of 30% at each unit's ports (section 13.4). The live link is
+formed in the cycle it is used: ``link_enable`` leaves a flop of ``csw_err``,
+``csw_rst`` gates it with the ``link_up`` input and the stale flop, and the
+result reaches ``rx_ready`` of the ingress, ``tx_valid`` of the egress and the
+flush's fall detect back in ``csw_err``. ``rx_ready`` and ``tx_valid`` are
+output flops gated by it, so they depend on ``link_up``, ``link_enable`` and
+the stale flop in the same cycle, and the fall detect feeds only flops. The
+egress registers ``i_link_up`` before its launch decision, the
 queue takes enqueues on registered state and stamps them one cycle later, and
 ``i_deq`` only gates register loads. Read data has no register between the
 cell RAM and the egress: the path is the macro's clock to output (0.22 ns), a
