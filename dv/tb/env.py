@@ -21,6 +21,7 @@ DN_DWORDS     = 4
 UP_RATE       = 126e9 / 8 / 600e6                # bytes per cycle, 26.25
 DN_RATE       = 63e9 / 8 / 600e6                 # bytes per cycle, 13.125
 RESET_CYCLES  = 8
+CORE_RESET    = 8                                # cycles of core reset after port 0's link falls
 WATCHDOG      = 200_000
 SLOT_SYNC     = 4                                # two-flop synchronizer and register, with a margin
 
@@ -51,7 +52,12 @@ class PortAgent:
         self.link.on_error = env.error
         self.link.on_link_up = env.link_went_up
         self.link.on_link_down = self._link_down
+        self.link.on_close = self._link_closed
         self.link.on_core_limit = env.core_limit
+        self.updfc_req = Probe(getattr(dut, f"o_p{port}_updfc_req"))
+        self.closed = False
+        self.was_in_reset = False
+        self.closed_offers = 0
 
     @property
     def up(self) -> bool:
@@ -64,12 +70,20 @@ class PortAgent:
         self.link.tx_done(self.env.cycle, tlp.data)
         self.env.tx_tlp(self.port, tlp)
 
+    def _link_closed(self, port: int):
+        # The link is unusable from the fall of link_enable, so the model hears of it now
+        self.closed = True
+        self.env.link_went_down(port)
+
     def _link_down(self, port: int):
         self.source.flush()
         self.sink.abandon()
         if self.link.partner is not None:
             self.link.partner.link_down()
-        self.env.link_went_down(port)
+        if self.closed:
+            self.closed = False
+        else:
+            self.env.link_went_down(port)
 
     def drive(self, cycle: int, in_reset: bool):
         self.link.drive(cycle, in_reset)
@@ -82,9 +96,46 @@ class PortAgent:
         if ready and (in_reset or not self.link.up):
             why = "in reset" if in_reset else "with link_up low"
             self.env.error(f"port {self.port}: rx_ready high {why} in cycle {cycle}")
+        resetting = in_reset or self.env.core_resetting(cycle)
+        if self.env.strict:
+            self._check_closed(cycle, in_reset, resetting)
+        self.was_in_reset = in_reset
         self.source.sample(cycle)
         self.sink.sample(cycle, self.link.up, in_reset, enabled=bool(self.link.link_enable.read()))
-        self.link.sample(cycle)
+        self.link.sample(cycle, resetting)
+
+    def _check_closed(self, cycle: int, in_reset: bool, resetting: bool):
+        """Nothing crosses the port in a reset, with link_enable low, or on a link_up left from before a reset.
+
+        The registered outputs follow i_rst_n from the first edge that samples
+        it low, so tx_valid and updfc_req are free in the first reset cycle.
+        """
+        link = self.link
+        if in_reset:
+            why = "in reset"
+        elif resetting:
+            why = "in the core reset"
+        elif not link.up:
+            return
+        elif link.closing:
+            kind = " in a reset" if link.after_reset else ""
+            why = f"while link_up stays high after link_enable fell{kind} (cycle {link.enable_fall})"
+        elif not link.link_enable.read():
+            why = "with link_enable low"
+        else:
+            return
+        if link.closing and self.source.offering:
+            self.closed_offers += 1
+
+        first = in_reset and not self.was_in_reset
+        stale = link.closing and link.after_reset and not resetting
+        if self.rx_ready.read():
+            self.env.error(f"port {self.port}: rx_ready high {why} in cycle {cycle}")
+        if not first and self.sink.valid.read():
+            self.env.error(f"port {self.port}: tx_valid high {why} in cycle {cycle}")
+        request = self.updfc_req.read()
+        if request and ((in_reset and not first) or stale):
+            self.env.error(f"port {self.port}: updfc_req {request:#05b} {why} in cycle {cycle}")
 
 
 # -----------------------------------------------------------------------------
@@ -97,6 +148,8 @@ class Env:
         self.cycle = 0
         self.watchdog = watchdog
         self.in_reset = True
+        self.strict = False
+        self.core_reset_cycles = range(0)
         self.errors = []
         self.rst_n = dut.i_rst_n
         self.ports = [PortAgent(dut, port, self) for port in range(NUM_PORTS)]
@@ -267,8 +320,14 @@ class Env:
         if self.model is not None:
             self.model.link_up(port)
 
+    def core_resetting(self, cycle: int) -> bool:
+        return cycle in self.core_reset_cycles
+
     def link_went_down(self, port: int):
         self.log.debug("port %d link down in cycle %d", port, self.cycle)
+        # A link that falls in training was never up, so it starts no core reset
+        if port == 0 and not self.in_reset and self.ports[0].link.down_cycle == self.cycle:
+            self.core_reset_cycles = range(self.cycle + 1, self.cycle + 1 + CORE_RESET)
         if self.model is not None:
             self.model.link_down(port)
 

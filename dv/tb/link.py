@@ -83,11 +83,14 @@ class LinkModel:
         self.drop_cycles = 0
         self.drop_at = None
         self.partner = None
+        self.late_drop = None                    # (fewest, most) cycles link_up outlives link_enable
+        self.check_growth = False
 
         # Hooks
         self.on_error = None
         self.on_link_up = None
         self.on_link_down = None
+        self.on_close = None
         self.on_core_limit = None
 
         self.sequence = itertools.count()
@@ -102,6 +105,7 @@ class LinkModel:
         self.hot_reset_seen = 0
         self.hot_reset_cycles = 0
         self.ack_log = []
+        self.closings = []
 
     def _clear(self):
         self.state = DOWN
@@ -119,6 +123,10 @@ class LinkModel:
         self.core_initial = None
         self.updates = []
         self.next_periodic = 0
+        self.closing = False
+        self.after_reset = False
+        self.drop_due = None
+        self.heard = [None, None, None]
 
     # -------------------------------------------------------------------------
     # Credit views
@@ -194,11 +202,14 @@ class LinkModel:
         if self.drop_at is not None and (self.drop_at[0] is None or cycle >= self.drop_at[0]):
             self.drop_cycles = self.drop_at[1]
             self.drop_at = None
-        enabled = self.enable_seen and not self.hold_down and not self.drop_cycles
+        surprise = self.hold_down or bool(self.drop_cycles)
+        enabled = self.enable_seen and not surprise
         if self.drop_cycles:
             self.drop_cycles -= 1
 
-        if self.state != DOWN and not enabled:
+        # A closing link keeps link_up until its own time, also when link_enable returns first
+        holding = self.closing and cycle < self.drop_due and not surprise
+        if self.state != DOWN and (not enabled or self.closing) and not holding:
             was_up = self.state == UP
             self._clear()
             self.link_up_pin.set(0)
@@ -282,7 +293,7 @@ class LinkModel:
         self.ack_now = ack
         self.updfc_ack.set(ack)
 
-    def sample(self, cycle: int):
+    def sample(self, cycle: int, resetting: bool = False):
         # Hot reset holds the link in reset, so it acts as link_enable low
         enable = self.link_enable.read()
         self.hot_reset_seen = self.hot_reset.read() if self.hot_reset is not None else 0
@@ -293,6 +304,8 @@ class LinkModel:
             self.enable_rise = cycle
         elif self.enable_seen and not enable:
             self.enable_fall = cycle
+            if self.state == UP and self.late_drop is not None and not self.closing:
+                self._close(cycle, resetting)
         self.enable_seen = enable
 
         # Partner credits now visible to the core
@@ -306,6 +319,7 @@ class LinkModel:
         # Initial advertisement, presented while link_up is low
         if self.state == INIT and self.core_initial is None:
             self.core_initial = [self._read_limit(cls) for cls in CLASSES]
+            self.heard = list(self.core_initial)
             for cls, (hdr, data) in enumerate(self.core_initial):
                 self.core_view[cls] = CreditCounter(hdr, data)
                 if self.on_core_limit is not None:
@@ -313,17 +327,45 @@ class LinkModel:
             if self.partner is not None:
                 self.partner.core_init(self.core_initial)
 
-        # UpdateFC sent with the limits of the acknowledge cycle
+        # UpdateFC sent with the limits of the acknowledge cycle. An acknowledge
+        # can meet a request that a reset has just withdrawn, and the core
+        # ignores it, so its limits are not held to growth.
+        request = self.updfc_req.read()
         if self.ack_now:
             for cls in CLASSES:
                 if (self.ack_now >> cls) & 1:
                     hdr, data = self._read_limit(cls)
+                    if (request >> cls) & 1:
+                        self._check_growth(cycle, cls, hdr, data)
                     if self.on_core_limit is not None:
                         self.on_core_limit(self.port, cls, hdr, data)
                     self.ack_log.append((cycle, cls, hdr, data))
                     self._core_update(cycle, cls, hdr, data)
         # An acknowledged request falls next cycle, so it is not acknowledged twice
-        self.req_seen = self.updfc_req.read() & ~self.ack_now if self.state == UP else 0
+        self.req_seen = request & ~self.ack_now if self.state == UP else 0
+
+    def _close(self, cycle: int, resetting: bool):
+        """link_enable fell with link_up high: the link layer notices it only some cycles later.
+
+        Until then link_up stays high, the partner goes on offering what it
+        was sending within the old credits, and its UpdateFCs still arrive.
+        """
+        self.closing = True
+        self.after_reset = resetting
+        self.drop_due = cycle + random.randint(*self.late_drop)
+        self.closings.append((cycle, self.drop_due))
+        if self.on_close is not None:
+            self.on_close(self.port)
+
+    def _check_growth(self, cycle: int, cls: int, hdr: int, data: int):
+        """An UpdateFC never takes the partner's limit below one it has already heard."""
+        heard = self.heard[cls]
+        self.heard[cls] = (hdr, data)
+        if not self.check_growth or heard is None:
+            return
+        if (hdr - heard[0]) % HDR_MOD > HDR_MOD // 2 or (data - heard[1]) % DATA_MOD > DATA_MOD // 2:
+            self.on_error(f"port {self.port}: {CLASS_NAMES[cls]} limit {hdr}/{data} sent in an UpdateFC in cycle "
+                          f"{cycle}, after {heard[0]}/{heard[1]} on the same link")
 
     def _read_limit(self, cls: int) -> tuple[int, int]:
         hdr, data = self.limits[cls]
