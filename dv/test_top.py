@@ -44,7 +44,7 @@ MODULE_COST = {
     "test_random":            50,
     "test_reset":             49,
     "test_targets":           48,
-    "test_stale_link":        46,
+    "test_stale_link":        45,
     "test_posted_returns":    45,
     "test_broadcast":         43,
     "test_pm_msgs":           43,

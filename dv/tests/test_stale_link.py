@@ -27,6 +27,8 @@ UPSTREAM_LATE      = (100, 150)                  # port 0 in the block reset, pa
 EARLY_LINGER       = (12, 20)
 BUSY_CYCLES        = (300, 900)
 DISABLED_CYCLES    = 300
+CREDIT_RETURN      = 600                         # cycles for a quiet partner's credits to come home
+BURST_BYTES        = 512
 QUEUE_DEPTH        = 3
 RETURN_LIMIT       = 2_000
 BACKPRESSURE       = 0.1
@@ -56,6 +58,7 @@ class Traffic:
     def __init__(self, env):
         self.env = env
         self.running = False
+        self.quiet = set()
         self.count = 0
 
     def usable(self, port: int, cycle: int) -> bool:
@@ -67,14 +70,9 @@ class Traffic:
             return
         usable = [port for port in range(5) if self.usable(port, cycle)]
         for port in usable:
-            if len(self.env.ports[port].source.queue) < QUEUE_DEPTH:
-                self.fill(port, 1, usable)
-
-    def fill(self, port: int, count: int, targets):
-        targets = [target for target in targets if target != port]
-        if not targets:
-            return
-        for _ in range(count):
+            targets = [target for target in usable if target != port]
+            if port in self.quiet or not targets or len(self.env.ports[port].source.queue) >= QUEUE_DEPTH:
+                continue
             self.env.send(port, self.one(port, random.choice(targets)))
 
     def one(self, source: int, target: int) -> bytes:
@@ -82,9 +80,9 @@ class Traffic:
         self.count += 1
         tag = number & 0xFF
         size = random.choice((4, 32, 64, 128, 256, 512))
+        kind = random.choice(("write", "write", "read", "cpl"))
         offset = (number * 0x200) % HOST_SPAN
         address = HOST_BASE + offset if target == 0 else mem_window(target)[0] + offset
-        kind = random.choice(("write", "write", "read", "cpl"))
         if kind == "write":
             return mem_write(address, payload(number, size), requester(source), tag)
         if kind == "read":
@@ -243,33 +241,56 @@ async def test_stale_block_reset(dut):
 # -----------------------------------------------------------------------------
 # Link Disable with a link layer a few cycles late
 # -----------------------------------------------------------------------------
+async def disable_round(env, traffic, port: int):
+    """Link Disable set in mid-traffic, held, checked and cleared.
+
+    The port's own partner goes quiet until its credits are home, and starts
+    a long write and a long completion when the configuration write is taken,
+    so it is in mid-TLP when link_enable falls. Its link layer holds them
+    whole already, so it offers a beat in every cycle.
+    """
+    link = env.ports[port].link
+    source = env.ports[port].source
+    link.late_drop = DISABLE_LINGER
+    traffic.running = True
+    await env.cycles(random.randint(*BUSY_CYCLES))
+    traffic.quiet = {port}
+    await wait_for(env, source.idle, 20_000, f"port {port}'s partner to send what it had")
+    await env.cycles(CREDIT_RETURN)
+
+    def burst(offer):
+        source.rate_limit = False
+        env.send(port, mem_write(HOST_BASE, payload(port, BURST_BYTES), requester(port), tag=0x70))
+        env.send(port, completion(PcieId(0, 0, 0), 0x71, BURST_BYTES, completer=requester(port)))
+    since = env.cycle
+    downs = link.down_count
+    request = env.config._request(bridge_id(port), REG_LINK_CONTROL, LINK_DISABLE)
+    env.send(0, bytes(request.pack()), on_accept=burst)
+    await wait_for(env, lambda: link.down_count > downs, 2000, f"port {port}'s link to fall")
+    check_lingered(env, [port], DISABLE_LINGER, since)
+    source.rate_limit = True
+    traffic.quiet = set()
+    await env.cycles(DISABLED_CYCLES)
+    assert not link.up and not link.enable_seen, f"port {port}'s link returned while Link Disable was set"
+    traffic.running = False
+    await read_counters(env, port)
+
+    before = up_counts(env)
+    await env.config.config_write(bridge_id(port), REG_LINK_CONTROL, 0)
+    await wait_fresh(env, [port], before, limit=20_000)
+    link.late_drop = None
+
+
 @cocotb.test()
 async def test_stale_link_disable(dut):
     """Link Disable of each downstream bridge in mid-traffic, its link_up falling 1 to 4 cycles after link_enable."""
     env, traffic = await stale_bench(dut)
-    offered = closed_offers(env)
     ports = list(DOWN)
     random.shuffle(ports)
     for port in ports:
-        link = env.ports[port].link
-        link.late_drop = DISABLE_LINGER
-        traffic.running = True
-        await env.cycles(random.randint(*BUSY_CYCLES))
-        since = env.cycle
-        downs = link.down_count
-        await env.config.config_write(bridge_id(port), REG_LINK_CONTROL, LINK_DISABLE)
-        await wait_for(env, lambda: link.down_count > downs, 500, f"port {port}'s link to fall")
-        check_lingered(env, [port], DISABLE_LINGER, since)
-        await env.cycles(DISABLED_CYCLES)
-        assert not link.up and not link.enable_seen, f"port {port}'s link returned while Link Disable was set"
-        traffic.running = False
-        await read_counters(env, port)
-
-        before = up_counts(env)
-        await env.config.config_write(bridge_id(port), REG_LINK_CONTROL, 0)
-        await wait_fresh(env, [port], before, limit=20_000)
-        link.late_drop = None
-    check_offered(env, offered)
+        offered = closed_offers(env)
+        await disable_round(env, traffic, port)
+        check_offered(env, offered)
     traffic.running = True
     await env.cycles(2000)
     traffic.running = False
@@ -289,33 +310,30 @@ def first_access(env, port: int, tag: int):
 
 
 async def access_each_link(env, ports, before: list, tag: int):
-    """Queue one access on each port once its old link is down, and wait for the new links."""
+    """Queue one access on each port while its link is down, and check it in the first cycle of the new link."""
     offers = {}
-
-    def queue():
-        for port in ports:
-            link = env.ports[port].link
-            if port not in offers and not link.up and link.up_count == before[port]:
-                offers[port] = first_access(env, port, tag + port)
-        return len(offers) == len(ports)
-    await wait_for(env, queue, RETURN_LIMIT, f"the links of ports {list(ports)} to fall")
-
-    # The first rise of each new link
     rises = {}
 
-    def risen():
+    def step():
         for port in ports:
-            if port not in rises and env.ports[port].link.up_count > before[port]:
-                rises[port] = env.ports[port].link.up_cycle
+            link = env.ports[port].link
+            if link.up_count > before[port]:
+                rises.setdefault(port, link.up_cycle)
+                continue
+
+            # A link layer that falls back out of training drops what waits for it, so the access is queued again
+            offer = offers.get(port)
+            queue = env.ports[port].source.queue
+            if not link.up and (offer is None or (offer.start < 0 and all(item is not offer for item in queue))):
+                offers[port] = first_access(env, port, tag + port)
         return len(rises) == len(ports)
-    await wait_for(env, risen, RETURN_LIMIT, f"the links of ports {list(ports)} to come up again")
+    await wait_for(env, step, RETURN_LIMIT, f"the links of ports {list(ports)} to go down and come up again")
     await env.cycles(2)
-    for port, offer in offers.items():
-        rise = rises[port]
-        link = env.ports[port].link
+    for port, rise in rises.items():
+        offer = offers[port]
         assert offer.start == rise and offer.accepted in (rise, rise + 1), (
             f"port {port}: one-beat TLP offered in cycle {offer.start}, accepted in cycle {offer.accepted}, "
-            f"link_up rose in cycle {rise}, link_enable last fell in cycle {link.enable_fall}")
+            f"link_up rose in cycle {rise}")
     await wait_fresh(env, ports, before)
 
 
