@@ -9,7 +9,7 @@ from cocotbext.pcie.core.utils import PcieId
 
 from model.errors import DEV_NONFATAL, DEV_UR
 from tb.bench import HOST_BASE, requester
-from tb.pcie import INTERNAL_BUS, LAST_BUS, UP_BUS, mem_read, mem_window, mem_write
+from tb.pcie import INTERNAL_BUS, LAST_BUS, UP_BUS, mem_read, mem_window, mem_write, secondary_bus
 from tb.starve import Pump
 from test_link_down import (
     HOST_SPAN, QUIET_AFTER_UP, completion, configure, flush_bench, payload, read_counters, recover, wait_for,
@@ -20,6 +20,7 @@ from test_link_down import (
 # -----------------------------------------------------------------------------
 DOWN               = (1, 2, 3, 4)
 CORE_RESET_LINGER  = (9, 120)                    # cycles link_up outlives link_enable
+LATE_LINGER        = (110, 120)                  # one port in the core reset, past port 0's return
 BLOCK_RESET_LINGER = (12, 150)
 DISABLE_LINGER     = (1, 4)
 BLOCK_RESET_CYCLES = (6, 10)
@@ -36,6 +37,7 @@ REG_BUS_NUMBERS    = 0x18
 REG_DEVICE_STATUS  = 0x58
 REG_LINK_CONTROL   = 0x60
 LINK_DISABLE       = 1 << 4
+LINK_ACTIVE        = 1 << 29                     # Link Status bit 13
 ERROR_BITS         = (DEV_UR | DEV_NONFATAL) << 16
 BUS_NUMBERS        = UP_BUS | INTERNAL_BUS << 8 | LAST_BUS << 16
 
@@ -170,14 +172,36 @@ async def traffic_after(env, traffic, cycles: int = 2000):
 # -----------------------------------------------------------------------------
 @cocotb.test()
 async def test_stale_core_reset(dut):
-    """Port 0's link falls in mid-traffic and ports 1 to 4 keep link_up 9 to 120 cycles past link_enable."""
+    """Port 0's link falls in mid-traffic and ports 1 to 4 keep link_up 9 to 120 cycles past link_enable.
+
+    Port 0 returns while one downstream link is still stale. A completion
+    routed to that port is dropped, and its bridge reports the link down.
+    """
     env, traffic = await stale_bench(dut)
     await mid_traffic(env, traffic)
     before = up_counts(env)
+    late = random.choice(DOWN)
     linger(env, DOWN, CORE_RESET_LINGER)
+    linger(env, [late], LATE_LINGER)
     since = env.cycle
     offered = closed_offers(env)
     env.ports[0].link.drop(1)
+
+    # Bus numbers down to the stale port, then a completion for it behind them
+    await wait_fresh(env, [0], before)
+    bus = secondary_bus(late)
+    for request in (env.config._request(bridge_id(0), REG_BUS_NUMBERS, BUS_NUMBERS),
+                    env.config._request(bridge_id(late), REG_BUS_NUMBERS, INTERNAL_BUS | bus << 8 | bus << 16)):
+        env.send(0, bytes(request.pack()))
+    offer = env.send(0, completion(requester(late), 0x72, 64))
+    await wait_for(env, lambda: offer.accepted >= 0, 500, "port 0 to take the completion")
+    stale = env.ports[late].link
+    assert stale.closing, f"port {late}'s link_up fell in cycle {stale.down_cycle}, before the completion was taken"
+    env.log.info(f"completion for port {late} taken in cycle {offer.accepted}, its stale link_up falls in cycle "
+                 f"{stale.drop_due}")
+    status = await env.config.config_read(bridge_id(late), REG_LINK_CONTROL)
+    assert not status & LINK_ACTIVE, f"bridge {late} reports Data Link Layer Link Active on a stale link"
+
     await wait_fresh(env, range(5), before)
     check_lingered(env, DOWN, CORE_RESET_LINGER, since)
     check_offered(env, offered)
