@@ -124,7 +124,7 @@ class PortAgent:
             why = "with link_enable low"
         else:
             return
-        if link.closing and self.source.offering:
+        if not resetting and self.source.offering:
             self.closed_offers += 1
 
         first = in_reset and not self.was_in_reset
