@@ -361,7 +361,7 @@ async def test_reset_enable_timing(dut):
     """link_enable rises in the first cycle after a block reset, and the upstream link-down holds 8 cycles."""
     env = await raw_bench(dut)
 
-    # Block reset: every link_enable is high from the second clock edge that
+    # Block reset: every link_enable rises at the first clock edge that
     # samples i_rst_n high (interface specification, section 5.1)
     await env.cycles(1)
     env.rst_n.value = 0
