@@ -638,17 +638,21 @@ module csw_ingress_decode
 
   assign up_free = (PORT_ID != 0) && !hit[0] && d2_up_ok_r;
 
+  // Only the kinds routed by address or ID take the port of a window claim.
+  // Every other kind ignores the claim, whatever its address bytes hold.
   always_comb begin
     target_ok    = 1'b0;
-    o_route.port = claim ? claim_port : '0;
+    o_route.port = '0;
     local_req    = 1'b0;
     silent       = 1'b0;
     case (d2_kind_r)
       RK_MEM, RK_IO, RK_MSG_ADR: begin
-        target_ok = d2_own_ok_r && (claim ? claim_ok : up_free);
+        target_ok    = d2_own_ok_r && (claim ? claim_ok : up_free);
+        o_route.port = claim_port;
       end
       RK_ID: begin
-        target_ok = claim ? claim_ok : up_free;
+        target_ok    = claim ? claim_ok : up_free;
+        o_route.port = claim_port;
       end
       RK_CFG: begin
         if (PORT_ID == 0) begin
@@ -658,8 +662,9 @@ module csw_ingress_decode
         end
       end
       RK_TO_RC: begin
-        target_ok = (PORT_ID != 0) && d2_up_ok_r && (!d2_err_msg_r || d2_err_ok_r);
-        silent    = d2_err_msg_r && !(d2_up_ok_r && d2_err_ok_r);
+        target_ok    = (PORT_ID != 0) && d2_up_ok_r && (!d2_err_msg_r || d2_err_ok_r);
+        silent       = d2_err_msg_r && !(d2_up_ok_r && d2_err_ok_r);
+        o_route.port = '0;
       end
       RK_SILENT: begin
         silent = 1'b1;
@@ -692,6 +697,9 @@ module csw_ingress_decode
   a_route_not_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_route_valid && (o_route.outcome == RT_FWD) |-> !d2_own_r[o_route.port]);
+  a_to_rc_upstream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_route_valid && (d2_kind_r == RK_TO_RC) |-> o_route.port == '0);
   a_route_port_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_route_valid && (o_route.outcome == RT_FWD) |-> d2_space_ok_r[o_route.port]

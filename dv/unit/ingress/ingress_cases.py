@@ -943,6 +943,47 @@ async def test_err_message_gate(dut):
 
 
 @cocotb.test()
+async def test_messages_to_root_complex(dut):
+    """Messages routed to the root complex leave on port 0 whatever their address
+    bytes hold and whichever downstream window claims that address."""
+    env = IngressEnv(dut)
+    dut = env.dut
+    await env.start()
+    if env.port == 0:
+        return
+    other = 3 if env.port != 3 else 1
+    requester = 0x2100
+    settings = [
+        ("reset memory window", dict(mem_base=0, mem_limit=0)),
+        ("reset memory window, Memory Space Enable clear", dict(mem_base=0, mem_limit=0, mem_en=0)),
+        ("prefetchable window at 0", dict(pref_base=0, pref_limit=0)),
+        ("programmed windows", {}),
+    ]
+    failures = []
+    for name, setting in settings:
+        env.cfgs = bridge_cfgs()
+        for k in range(PORTS):
+            env.cfgs[k].update(serr_en=1, bc_serr_en=1)
+        env.cfgs[other].update(setting)
+        env.drive_cfg()
+        targets = [0] if setting else [mem_addr(other), ((0x100000 + 0x10 * other) << 20) + 0x40]
+        for target in targets:
+            for code in (PM_PME, ERR_COR, ERR_NONFATAL, ERR_FATAL, VENDOR_TYPE0):
+                data = msg(RT_RC, code, requester, target)
+                enq, evt, disc = await outcome_of(env, data)
+                want_evt = ["sys_err_rx"] if code in (ERR_NONFATAL, ERR_FATAL) else []
+                what = f"{name}, code {code:#x}, address {target:#x}"
+                if len(enq) != 1 or enq[0]["port"] != 0 or enq[0]["cls"] != P or evt != want_evt or disc:
+                    failures.append(f"{what}: {enq} {evt} {disc}")
+                elif env.chain(enq[0]["desc"]["cell0"], 4) != data:
+                    failures.append(f"{what}: forwarded bytes differ")
+    env.cfgs = bridge_cfgs()
+    env.drive_cfg()
+    assert not failures, "\n".join(failures)
+    env.check()
+
+
+@cocotb.test()
 async def test_poisoned_events(dut):
     """Poisoned requests and poisoned completions raise their own events."""
     env = IngressEnv(dut)
