@@ -479,8 +479,13 @@ module csw_ingress_decode
   logic [PORT_W-1:0] cfg_port;
 
   if (PORT_ID == 0) begin : g_cfg_route
+    logic internal_named;
+
+    // The internal bus is claimed only once the upstream bridge has numbered it
+    assign internal_named = (i_bridge_cfg[0].sec_bus != '0);
+
     always_comb begin
-      cfg_local = (tlp_type == TYPE_CFG0) || (bus == i_bridge_cfg[0].sec_bus);
+      cfg_local = (tlp_type == TYPE_CFG0) || (internal_named && (bus == i_bridge_cfg[0].sec_bus));
       cfg_ur    = 1'b1;
       cfg_port  = '0;
       for (int b = BRIDGES - 1; b >= 1; b--) begin

@@ -606,6 +606,50 @@ async def test_configuration_port0(dut):
 
 
 @cocotb.test()
+async def test_type1_bus0_unnamed(dut):
+    """An upstream bridge whose Secondary Bus Number is still 0 claims no bus, so
+    Type 1 requests to bus 0 get UR and reach no downstream bridge."""
+    env = IngressEnv(dut)
+    dut = env.dut
+    await env.start()
+    if env.port != 0:
+        return
+    env.cfgs[0].update(pri_bus=1, sec_bus=0, sub_bus=6)
+    for k in range(1, PORTS):
+        env.cfgs[k].update(pri_bus=0, sec_bus=0, sub_bus=0)
+    env.drive_cfg()
+    failures = []
+    cases = [
+        ("Type 1 read, bus 0 device 0", wire(cfg(TlpType.CFG_READ_1, 0, 0, 0))),
+        ("Type 1 write, bus 0 device 0", wire(cfg(TlpType.CFG_WRITE_1, 0, 0, 1, b"\x06\x00\x00\x00"))),
+        ("Type 1 read, bus 0 device 3", wire(cfg(TlpType.CFG_READ_1, 0, 3, 0))),
+    ]
+    for what, data in cases:
+        cfg_mark = len(env.cfg)
+        enq, evt, disc = await outcome_of(env, data)
+        if len(env.cfg) != cfg_mark or len(enq) != 1 or enq[0]["port"] != 0 or enq[0]["cls"] != CPL \
+                or evt != ["ur_np"]:
+            failures.append(f"{what}: {env.cfg[cfg_mark:]} {enq} {evt} {disc}")
+            continue
+        cpl = Tlp.unpack_header(env.cells[enq[0]["desc"]["cell0"]][0].to_bytes(32, "little")[:12])
+        if cpl.fmt_type != TlpType.CPL or cpl.status != CplStatus.UR:
+            failures.append(f"{what}: completion {cpl.fmt_type} status {cpl.status}")
+
+    # Type 0 still reaches the upstream bridge, and bus 1 once it is named
+    cfg_mark = len(env.cfg)
+    enq, evt, disc = await outcome_of(env, wire(cfg(TlpType.CFG_READ_0, 0, 0, 0)))
+    if len(env.cfg) != cfg_mark + 1 or enq or evt:
+        failures.append(f"Type 0 read: {env.cfg[cfg_mark:]} {enq} {evt}")
+    env.cfgs[0].update(sec_bus=1)
+    env.drive_cfg()
+    enq, evt, disc = await outcome_of(env, wire(cfg(TlpType.CFG_READ_1, 1, 0, 0)))
+    if len(env.cfg) != cfg_mark + 2 or env.cfg[-1]["dev"] != 0 or enq or evt:
+        failures.append(f"Type 1 read of bus 1 once named: {env.cfg[cfg_mark:]} {enq} {evt}")
+    assert not failures, "\n".join(failures)
+    env.check()
+
+
+@cocotb.test()
 async def test_completion_routing(dut):
     env = IngressEnv(dut)
     dut = env.dut
