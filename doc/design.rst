@@ -421,7 +421,8 @@ and the loser's ``o_rx_ready`` for that cycle is already low, because it is
 computed from the same grant. When both ports ask, the port that was not
 granted last goes first, so a header waits at most one cycle for the
 decoder and neither port can starve. A header that waits for its own
-reasons does not ask, so no grant is spent on it.
+reasons does not ask, so no grant is spent on it. Every later beat of a TLP
+that starts with a TLP prefix asks as well (section 3.4).
 
 The granted port's header, its link-up vector (section 3.5) and its slot
 number go to the decoder through a 2:1 multiplexer whose select is the
@@ -516,6 +517,16 @@ write has been accepted. ``csw_cfg`` applies a write accepted in cycle t so
 that a snapshot taken in cycle t+1 sees it. Because only one configuration
 request is in flight, its fields are held in one register of port 0, and
 ports 1 to 4 have none.
+
+The class and credits checked come from the first enabled dword of the header
+beat that is not a TLP prefix (Fmt 100b), which is dword 0 of any TLP without
+prefixes. A prefixed TLP is malformed and stores nothing, but it carries the
+credits of the header behind its prefixes, which can start in a later beat.
+Each beat of such a TLP is a cell of its own, so on ports 1 to 4 the newest
+lead entry always holds the beat in the beat stage, and each later beat takes
+the decoder for one cycle without a parse until the header is found. The
+credits are checked and charged in that beat, and the TLP's slot takes its
+class, credits and overflow then. A TLP that ends first is charged nothing.
 
 A descriptor written by the ingress carries, for a forwarded TLP, its first two
 cells, its dword count, its data credits (``tx_data`` and ``ret_data``), the

@@ -168,7 +168,8 @@ The core may lower ``rx_ready`` for a few cycles under bank contention.
 Ports 1 and 2 share one header decoder and one store write slot, and so do
 ports 3 and 4, so the two ports of a pair take at most one TLP per cycle
 together. When both present a header in the same cycle, ``rx_ready`` of one
-of them is low for one cycle.
+of them is low for one cycle. Every beat of a TLP that starts with a TLP
+prefix counts as a header for this rule.
 
 4. Flow Control
 ===============
@@ -510,6 +511,14 @@ and counted:
   than 0 or a TC other than 0,
 * a memory request with Length 1 and a non-zero Last DW BE, or with Length
   above 1 and a zero First DW BE or Last DW BE.
+
+A TLP that starts with TLP prefixes carries the credits of the header behind
+them, which is the first dword whose Fmt is not 100b, in whichever beat it
+lies. The Fmt and Type of that dword give the class and its Length gives the
+data credits. These credits are consumed and returned as for any other
+malformed TLP, or the TLP is a receiver overflow when they exceed the
+advertisement (section 4.1). A TLP that ends before that header, or whose
+header has a reserved Fmt or Type encoding, consumes no credits.
 
 Poisoned TLPs are forwarded unchanged and recorded in the status registers of
 the ingress port's bridge (section 10.1).

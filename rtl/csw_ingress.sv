@@ -81,26 +81,28 @@ module csw_ingress
   // ===========================================================================
   // Decoder requests and grants
   // ===========================================================================
-  logic      [MEMBERS-1:0]                dec_req_nxt;
-  logic      [MEMBERS-1:0]                dec_gnt_nxt;
-  logic      [MEMBERS-1:0]                dec_gnt_r;
-  logic      [MEMBERS-1:0]                parse;
-  logic      [MEMBERS-1:0][   SLOT_W-1:0] parse_slot;
-  logic      [MEMBERS-1:0][ HDR_BITS-1:0] hdr;
-  logic      [MEMBERS-1:0][          9:0] power;
-  logic      [MEMBERS-1:0][NUM_PORTS-1:0] snap_up;
-  logic      [MEMBERS-1:0]                route_valid;
+  logic      [MEMBERS-1:0]                 dec_req_nxt;
+  logic      [MEMBERS-1:0]                 dec_gnt_nxt;
+  logic      [MEMBERS-1:0]                 dec_gnt_r;
+  logic      [MEMBERS-1:0]                 parse;
+  logic      [MEMBERS-1:0][    SLOT_W-1:0] parse_slot;
+  logic      [MEMBERS-1:0][BEAT_DW*32-1:0] hdr;
+  logic      [MEMBERS-1:0][   BEAT_DW-1:0] hdr_dwen;
+  logic      [MEMBERS-1:0][           9:0] power;
+  logic      [MEMBERS-1:0][ NUM_PORTS-1:0] snap_up;
+  logic      [MEMBERS-1:0]                 route_valid;
 
-  logic                                   member;
-  tlp_info_t                              info;
-  cfg_info_t                              cfg_info;
-  logic      [ NEED_W-1:0]                need;
-  logic      [  LEN_W-1:0]                implied_dw;
-  logic                                   convert;
-  logic                                   dec_route_valid;
-  logic                                   dec_route_member;
-  logic      [ SLOT_W-1:0]                route_slot;
-  route_t                                 route;
+  logic                                    member;
+  logic                                    hdr_found;
+  tlp_info_t                               info;
+  cfg_info_t                               cfg_info;
+  logic      [ NEED_W-1:0]                 need;
+  logic      [  LEN_W-1:0]                 implied_dw;
+  logic                                    convert;
+  logic                                    dec_route_valid;
+  logic                                    dec_route_member;
+  logic      [ SLOT_W-1:0]                 route_slot;
+  route_t                                  route;
 
   // A header asks for the decoder in the cycle before it waits in the beat
   // stage, and the grant is registered, so the registered ready of each port
@@ -138,7 +140,8 @@ module csw_ingress
   // ===========================================================================
   csw_ingress_decode #(
     .PORT_ID(PORT_ID),
-    .MEMBERS(MEMBERS)
+    .MEMBERS(MEMBERS),
+    .BEAT_DW(BEAT_DW)
   ) u_decode (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
@@ -146,9 +149,11 @@ module csw_ingress
     .i_member      (member),
     .i_slot        (parse_slot[member]),
     .i_hdr         (hdr[member]),
+    .i_hdr_dwen    (hdr_dwen[member]),
     .i_power       (power[member]),
     .i_bridge_cfg  (i_bridge_cfg),
     .i_port_up     (snap_up[member]),
+    .o_hdr_found   (hdr_found),
     .o_info        (info),
     .o_cfg         (cfg_info),
     .o_need        (need),
@@ -188,6 +193,8 @@ module csw_ingress
       .o_parse         (parse[m]),
       .o_parse_slot    (parse_slot[m]),
       .o_hdr           (hdr[m]),
+      .o_hdr_dwen      (hdr_dwen[m]),
+      .i_hdr_found     (hdr_found),
       .o_power         (power[m]),
       .o_snap_up       (snap_up[m]),
       .i_info          (info),

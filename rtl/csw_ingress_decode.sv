@@ -7,20 +7,23 @@ module csw_ingress_decode
   import csw_ingress_pkg::*;
 #(
   parameter int PORT_ID = 0,
-  parameter int MEMBERS = 1   // ports served, PORT_ID upwards
+  parameter int MEMBERS = 1,     // ports served, PORT_ID upwards
+  parameter int BEAT_DW = UP_DW
 ) (
   input logic i_clk,
   input logic i_rst_n,
 
   // Parse, first decode stage
-  input logic                        i_parse,
-  input logic                        i_member,
-  input logic        [   SLOT_W-1:0] i_slot,
-  input logic        [ HDR_BITS-1:0] i_hdr,
-  input logic        [          9:0] i_power,
-  input bridge_cfg_t [NUM_PORTS-1:0] i_bridge_cfg,
-  input logic        [NUM_PORTS-1:0] i_port_up,
+  input logic                         i_parse,
+  input logic                         i_member,
+  input logic        [    SLOT_W-1:0] i_slot,
+  input logic        [BEAT_DW*32-1:0] i_hdr,
+  input logic        [   BEAT_DW-1:0] i_hdr_dwen,
+  input logic        [           9:0] i_power,
+  input bridge_cfg_t [ NUM_PORTS-1:0] i_bridge_cfg,
+  input logic        [ NUM_PORTS-1:0] i_port_up,
 
+  output logic                   o_hdr_found,
   output tlp_info_t              o_info,
   output cfg_info_t              o_cfg,
   output logic      [NEED_W-1:0] o_need,
@@ -86,40 +89,42 @@ module csw_ingress_decode
   // ===========================================================================
   // Header fields
   // ===========================================================================
-  logic [      2:0] fmt;
-  logic [      4:0] tlp_type;
-  logic [      9:0] len_field;
-  logic [LEN_W-1:0] len_dw;
-  logic             hdr4;
-  logic             has_data;
-  logic             td;
-  logic [      3:0] first_be;
-  logic [      3:0] last_be;
-  logic [      2:0] tc;
-  logic [      7:0] msg_code;
-  logic [BUS_W-1:0] bus;
-  logic [      4:0] dev;
-  logic [     63:2] addr;
+  logic [         2:0] fmt;
+  logic [         4:0] tlp_type;
+  logic [         9:0] len_field;
+  logic [   LEN_W-1:0] len_dw;
+  logic                hdr4;
+  logic                has_data;
+  logic                td;
+  logic [         3:0] first_be;
+  logic [         3:0] last_be;
+  logic [         2:0] tc;
+  logic [         7:0] msg_code;
+  logic [   BUS_W-1:0] bus;
+  logic [         4:0] dev;
+  logic [        63:2] addr;
+  logic [HDR_BITS-1:0] hdr;
 
-  assign fmt = hdr_byte(i_hdr, 0) [7:5];
-  assign tlp_type = hdr_byte(i_hdr, 0) [4:0];
-  assign tc = hdr_byte(i_hdr, 1) [6:4];
-  assign td = hdr_byte(i_hdr, 2) [7];
-  assign len_field = {hdr_byte(i_hdr, 2) [1:0], hdr_byte(i_hdr, 3)};
+  assign hdr = i_hdr[HDR_BITS-1:0];
+  assign fmt = hdr_byte(hdr, 0) [7:5];
+  assign tlp_type = hdr_byte(hdr, 0) [4:0];
+  assign tc = hdr_byte(hdr, 1) [6:4];
+  assign td = hdr_byte(hdr, 2) [7];
+  assign len_field = {hdr_byte(hdr, 2) [1:0], hdr_byte(hdr, 3)};
   assign len_dw = (len_field == '0) ? LEN_W'(1024) : LEN_W'(len_field);
   assign hdr4 = fmt[0];
   assign has_data = fmt[1];
-  assign first_be = hdr_byte(i_hdr, 7) [3:0];
-  assign last_be = hdr_byte(i_hdr, 7) [7:4];
-  assign msg_code = hdr_byte(i_hdr, 7);
-  assign bus = hdr_byte(i_hdr, 8);
-  assign dev = hdr_byte(i_hdr, 9) [7:3];
+  assign first_be = hdr_byte(hdr, 7) [3:0];
+  assign last_be = hdr_byte(hdr, 7) [7:4];
+  assign msg_code = hdr_byte(hdr, 7);
+  assign bus = hdr_byte(hdr, 8);
+  assign dev = hdr_byte(hdr, 9) [7:3];
   assign addr = hdr4 ? {hdr_dword(
-      i_hdr, 2
+      hdr, 2
   ), hdr_dword(
-      i_hdr, 3
+      hdr, 3
   ) [31:2]} : {32'd0, hdr_dword(
-      i_hdr, 2
+      hdr, 2
   ) [31:2]};
 
   // ===========================================================================
@@ -132,7 +137,6 @@ module csw_ingress_decode
   logic is_cpl;
   logic is_atomic;
   logic is_msg;
-  logic known;
 
   always_comb begin
     is_mem = (tlp_type == TYPE_MEM) && (fmt[2] == 1'b0);
@@ -143,27 +147,46 @@ module csw_ingress_decode
     is_atomic   = ((tlp_type == TYPE_FETCHADD) || (tlp_type == TYPE_SWAP) || (tlp_type == TYPE_CAS))
                   && !fmt[2] && has_data;
     is_msg = (tlp_type[4:3] == TYPE_MSG_HI) && !fmt[2] && hdr4 && (tlp_type[2:0] <= MSG_RT_GATH);
-    known = is_mem || is_mem_lock || is_io || is_cfg || is_cpl || is_atomic || is_msg;
+  end
+
+  // ===========================================================================
+  // TLP prefixes
+  // ===========================================================================
+  // A TLP that starts with prefix dwords is malformed but carries the class
+  // and credits of the header behind them. They come from the first enabled
+  // dword of the beat that is not a prefix, which is dword 0 for any other
+  // TLP. The later beats of a prefixed TLP are searched the same way until
+  // the header is found, without a parse.
+  logic       prefixed;
+  logic       lead_found;
+  logic [7:0] lead_byte0;
+  logic [9:0] lead_len;
+
+  assign prefixed    = (fmt == FMT_PREFIX);
+  assign o_hdr_found = lead_found;
+
+  always_comb begin
+    lead_found = 1'b0;
+    lead_byte0 = '0;
+    lead_len   = '0;
+    for (int i = BEAT_DW - 1; i >= 0; i--) begin
+      if (i_hdr_dwen[i] && (i_hdr[32*i+5+:3] != FMT_PREFIX)) begin
+        lead_found = 1'b1;
+        lead_byte0 = i_hdr[32*i+:8];
+        lead_len   = {i_hdr[32*i+16+:2], i_hdr[32*i+24+:8]};
+      end
+    end
   end
 
   // ===========================================================================
   // Class, credits and size
   // ===========================================================================
-  logic [       1:0] cls;
-  logic [NEED_W-1:0] need;
+  hdr_credit_t credit;
+  logic        known;
 
-  always_comb begin
-    if (is_cpl) begin
-      cls = CLS_CPL;
-    end else if ((is_mem && has_data) || is_msg) begin
-      cls = CLS_P;
-    end else begin
-      cls = CLS_NP;
-    end
-  end
-
-  assign need         = has_data ? NEED_W'((len_dw + LEN_W'(3)) >> 2) : '0;
-  assign o_need       = need;
+  assign credit       = header_credits(lead_byte0, lead_len);
+  assign known        = lead_found && credit.known;
+  assign o_need       = credit.need;
   assign o_implied_dw = (hdr4 ? LEN_W'(4) : LEN_W'(3)) + (has_data ? len_dw : '0) + LEN_W'(td);
 
   // ===========================================================================
@@ -507,10 +530,10 @@ module csw_ingress_decode
       o_cfg.type1    = (tlp_type == TYPE_CFG1);
       o_cfg.bus      = bus;
       o_cfg.dev      = dev;
-      o_cfg.func     = hdr_byte(i_hdr, 9) [2:0];
-      o_cfg.reg_num  = {hdr_byte(i_hdr, 10) [3:0], hdr_byte(i_hdr, 11) [7:2]};
+      o_cfg.func     = hdr_byte(hdr, 9) [2:0];
+      o_cfg.reg_num  = {hdr_byte(hdr, 10) [3:0], hdr_byte(hdr, 11) [7:2]};
       o_cfg.first_be = first_be;
-      o_cfg.wdata    = i_hdr[96+:32];
+      o_cfg.wdata    = hdr[96+:32];
     end
   end else begin : g_no_cfg_route
     logic unused_cfg_fields;
@@ -528,14 +551,14 @@ module csw_ingress_decode
   always_comb begin
     o_info         = '0;
     o_info.known   = known;
-    o_info.bad     = !known || bad_mps || bad_4k || bad_cfg_io || bad_be;
-    o_info.cls     = cls;
-    o_info.credits = LEN_DCRED_W'(need);
+    o_info.bad     = prefixed || !known || bad_mps || bad_4k || bad_cfg_io || bad_be;
+    o_info.cls     = credit.cls;
+    o_info.credits = LEN_DCRED_W'(credit.need);
     o_info.dwords  = TLP_DW_W'(o_implied_dw);
-    o_info.ep      = hdr_byte(i_hdr, 2) [6];
+    o_info.ep      = hdr_byte(hdr, 2) [6];
     o_info.sys_err = sys_err;
-    o_info.req_id  = {hdr_byte(i_hdr, 4), hdr_byte(i_hdr, 5)};
-    o_info.tag     = hdr_byte(i_hdr, 6);
+    o_info.req_id  = {hdr_byte(hdr, 4), hdr_byte(hdr, 5)};
+    o_info.tag     = hdr_byte(hdr, 6);
     // A message is posted and never answered, so its Requester ID and Tag
     // fields carry the port services event to the decision instead
     if (is_msg) begin
@@ -546,10 +569,10 @@ module csw_ingress_decode
         o_info.tag[4:3] = msg_code[1:0];
       end
     end
-    o_info.tag9    = hdr_byte(i_hdr, 1) [7];
-    o_info.tag8    = hdr_byte(i_hdr, 1) [3];
+    o_info.tag9    = hdr_byte(hdr, 1) [7];
+    o_info.tag8    = hdr_byte(hdr, 1) [3];
     o_info.tc      = tc;
-    o_info.attr    = {hdr_byte(i_hdr, 1) [2], hdr_byte(i_hdr, 2) [5:4]};
+    o_info.attr    = {hdr_byte(hdr, 1) [2], hdr_byte(hdr, 2) [5:4]};
     o_info.cpl_bus = (PORT_ID == 0) ? i_bridge_cfg[0].pri_bus : i_bridge_cfg[0].sec_bus;
     o_info.bcast   = (PORT_ID == 0) && is_msg && (msg_route == MSG_RT_BCAST);
   end

@@ -116,6 +116,55 @@ package csw_ingress_pkg;
   } win_cmp_t;
 
   // ---------------------------------------------------------------------------
+  // Receive class and data credits of a header
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic              known;  // Fmt and Type valid, class known
+    logic [1:0]        cls;
+    logic [NEED_W-1:0] need;   // data credits
+  } hdr_credit_t;
+
+  // From header byte 0 (Fmt and Type) and the Length field
+  function automatic hdr_credit_t header_credits(input logic [7:0] byte0,
+                                                 input logic [9:0] len_field);
+    logic        [      2:0] fmt;
+    logic        [      4:0] tlp_type;
+    logic        [LEN_W-1:0] len_dw;
+    logic                    hdr4;
+    logic                    has_data;
+    logic                    mem;
+    logic                    cpl;
+    logic                    message;
+    hdr_credit_t             credit;
+
+    fmt = byte0[7:5];
+    tlp_type = byte0[4:0];
+    len_dw = (len_field == '0) ? LEN_W'(1024) : LEN_W'(len_field);
+    hdr4 = fmt[0];
+    has_data = fmt[1];
+    mem = (tlp_type == TYPE_MEM);
+    cpl = ((tlp_type == TYPE_CPL) || (tlp_type == TYPE_CPL_LK)) && !hdr4;
+    message = (tlp_type[4:3] == TYPE_MSG_HI) && hdr4 && (tlp_type[2:0] <= MSG_RT_GATH);
+
+    credit.known = !fmt[2]
+                   && (mem || cpl || message
+                       || ((tlp_type == TYPE_MEM_LK) && !has_data)
+                       || ((tlp_type == TYPE_IO) && !hdr4)
+                       || (((tlp_type == TYPE_CFG0) || (tlp_type == TYPE_CFG1)) && !hdr4)
+                       || (((tlp_type == TYPE_FETCHADD) || (tlp_type == TYPE_SWAP)
+                            || (tlp_type == TYPE_CAS)) && has_data));
+    if (cpl) begin
+      credit.cls = CLS_CPL;
+    end else if ((mem && has_data) || message) begin
+      credit.cls = CLS_P;
+    end else begin
+      credit.cls = CLS_NP;
+    end
+    credit.need = has_data ? NEED_W'((len_dw + LEN_W'(3)) >> 2) : '0;
+    return credit;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Stream byte order helpers
   // ---------------------------------------------------------------------------
   function automatic logic [7:0] hdr_byte(input logic [HDR_BITS-1:0] hdr, input int k);

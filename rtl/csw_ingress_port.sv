@@ -24,22 +24,24 @@ module csw_ingress_port
 
   // Shared decoder: the grant is decided a cycle ahead from the request,
   // which tells that a header will wait in the beat stage next cycle
-  output logic                      o_dec_req_nxt,
-  input  logic                      i_dec_gnt_nxt,
-  input  logic                      i_dec_gnt,
-  output logic                      o_parse,
-  output logic      [   SLOT_W-1:0] o_parse_slot,
-  output logic      [ HDR_BITS-1:0] o_hdr,
-  output logic      [          9:0] o_power,
-  output logic      [NUM_PORTS-1:0] o_snap_up,
-  input  tlp_info_t                 i_info,
-  input  cfg_info_t                 i_cfg_info,
-  input  logic      [   NEED_W-1:0] i_need,
-  input  logic      [    LEN_W-1:0] i_implied_dw,
-  input  logic                      i_convert,
-  input  logic                      i_route_valid,
-  input  logic      [   SLOT_W-1:0] i_route_slot,
-  input  route_t                    i_route,
+  output logic                       o_dec_req_nxt,
+  input  logic                       i_dec_gnt_nxt,
+  input  logic                       i_dec_gnt,
+  output logic                       o_parse,
+  output logic      [    SLOT_W-1:0] o_parse_slot,
+  output logic      [BEAT_DW*32-1:0] o_hdr,
+  output logic      [   BEAT_DW-1:0] o_hdr_dwen,
+  input  logic                       i_hdr_found,
+  output logic      [           9:0] o_power,
+  output logic      [ NUM_PORTS-1:0] o_snap_up,
+  input  tlp_info_t                  i_info,
+  input  cfg_info_t                  i_cfg_info,
+  input  logic      [    NEED_W-1:0] i_need,
+  input  logic      [     LEN_W-1:0] i_implied_dw,
+  input  logic                       i_convert,
+  input  logic                       i_route_valid,
+  input  logic      [    SLOT_W-1:0] i_route_slot,
+  input  route_t                     i_route,
 
   // Receive credits
   input  logic [    NUM_CLS-1:0][HCRED_W-1:0] i_cl_hdr,
@@ -117,7 +119,7 @@ module csw_ingress_port
   logic      [  NUM_PORTS-1:0]                p1_up_r;
   logic      [  NUM_PORTS-1:0]                snap_up;
   logic      [ BEAT_DW*32-1:0]                p1_data_r;
-  logic      [   HDR_BITS-1:0]                hdr;
+  logic      [ BEAT_DW*32-1:0]                hdr;
   logic                                       phase_r;
   logic                                       p1_stall;
   logic                                       p1_hold;
@@ -126,6 +128,13 @@ module csw_ingress_port
   logic                                       cut;
   logic                                       p1_go;
   logic                                       parse;
+
+  // TLP prefixes
+  logic                                       rx_prefixed;
+  logic                                       p1_pfx_r;
+  logic                                       p1_late;
+  logic                                       search_r;
+  logic                                       late;
 
   // TLP being received
   logic                                       cur_open_r;
@@ -242,27 +251,38 @@ module csw_ingress_port
   // later.
   logic p1_valid_nxt;
   logic p1_sop_nxt;
+  logic p1_late_nxt;
   logic phase_nxt;
   logic stall_nxt;
   logic wait_nxt;
 
   assign o_rx_ready = ready_r && port_up && i_rst_n;
   assign rx_fire = i_rx_valid && o_rx_ready;
-  assign cell_end = (HALVES == 1) || i_rx_eop || phase_r;
-  assign p1_stall   = p1_valid_r && p1_sop_r
-                      && (barrier_r || (slot_count_r == SLOT_W'(SLOTS)) || bc_wait || !i_dec_gnt);
+  assign cell_end = (HALVES == 1) || i_rx_eop || phase_r || rx_prefixed;
+  assign p1_stall   = p1_valid_r
+                      && ((p1_sop_r && (barrier_r || (slot_count_r == SLOT_W'(SLOTS)) || bc_wait))
+                          || ((p1_sop_r || p1_late) && !i_dec_gnt));
   assign p1_hold = p1_stall || (STAGED && p1_valid_r && !lead_room);
 
   // A header that will wait for its own reasons does not ask for the decoder,
   // so a grant is never spent on it
   assign p1_valid_nxt = rx_fire || p1_hold;
   assign p1_sop_nxt = rx_fire ? i_rx_sop : p1_sop_r;
+  assign p1_late_nxt = rx_fire ? (rx_prefixed && !i_rx_sop) : p1_late;
   assign phase_nxt = port_up && (rx_fire ? ((HALVES > 1) && !cell_end) : phase_r);
   assign wait_nxt = barrier_nxt || (slot_count_nxt == SLOT_W'(SLOTS)) || bc_wait_nxt;
-  assign o_dec_req_nxt = p1_valid_nxt && p1_sop_nxt && !wait_nxt;
+  assign o_dec_req_nxt = p1_valid_nxt && (p1_sop_nxt ? !wait_nxt : p1_late_nxt);
   assign stall_nxt     = p1_valid_nxt
                          && ((p1_sop_nxt && (wait_nxt || !i_dec_gnt_nxt))
+                             || (p1_late_nxt && !i_dec_gnt_nxt)
                              || (STAGED && !space_nxt));
+
+  // Every beat of a TLP that starts with a prefix is a cell of its own and
+  // asks for the decoder, which looks for the header behind the prefixes in
+  // the newest lead entry. The TLP is malformed and stores nothing, so the
+  // cells are all skipped.
+  assign rx_prefixed = i_rx_sop ? (i_rx_data[7:5] == FMT_PREFIX) : p1_pfx_r;
+  assign p1_late = p1_pfx_r && !p1_sop_r;
 
   // A beat held in the beat register while the link goes down stays cut,
   // even if it moves on after the link has come back, unless it ends its TLP.
@@ -272,11 +292,15 @@ module csw_ingress_port
       phase_r    <= 1'b0;
       p1_valid_r <= 1'b0;
       p1_cut_r   <= 1'b0;
+      p1_pfx_r   <= 1'b0;
     end else begin
       ready_r    <= !stall_nxt && (STAGED || space_nxt);
       phase_r    <= phase_nxt;
       p1_valid_r <= p1_valid_nxt;
       p1_cut_r   <= p1_hold && (p1_cut_r || (!port_up && !p1_eop_r));
+      if (rx_fire) begin
+        p1_pfx_r <= rx_prefixed;
+      end
     end
   end
 
@@ -298,11 +322,11 @@ module csw_ingress_port
   // until it is parsed, because no beat is taken while the parse waits.
   if (STAGED) begin : g_hdr_beat
     logic unused_newest;
-    assign hdr           = p1_data_r[HDR_BITS-1:0];
+    assign hdr           = p1_data_r;
     assign unused_newest = ^newest;
   end else begin : g_hdr_lead
     logic unused_beat;
-    assign hdr         = HDR_BITS'(newest);
+    assign hdr         = newest;
     assign unused_beat = ^p1_data_r;
   end
 
@@ -337,6 +361,7 @@ module csw_ingress_port
   assign o_parse      = parse;
   assign o_parse_slot = alloc_ptr_r;
   assign o_hdr        = hdr;
+  assign o_hdr_dwen   = p1_dwen_r;
   assign o_power      = power;
   assign o_snap_up    = snap_up;
   assign info         = i_info;
@@ -367,8 +392,20 @@ module csw_ingress_port
   assign avail_data  = i_cl_data[info.cls] - sel_cr_data;
   assign data_sum    = sel_cr_data + DCRED_W'(info.credits);
   assign credit_ok   = hdr_avail && (DCRED_W'(need) <= avail_data);
-  assign consume     = parse && !cut && info.known && credit_ok;
-  assign overflow    = parse && !cut && info.known && !credit_ok;
+  assign consume     = (parse || late) && !cut && info.known && credit_ok;
+  assign overflow    = (parse || late) && !cut && info.known && !credit_ok;
+
+  // A header behind prefixes is charged in the beat where the decoder finds
+  // it, which is the parse when it starts in the first beat
+  assign late        = p1_go && p1_late && cur_open_r && search_r && i_hdr_found;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      search_r <= 1'b0;
+    end else if (p1_go && (parse || cur_open_r)) begin
+      search_r <= p1_pfx_r && (parse || search_r) && !i_hdr_found && !p1_eop_r;
+    end
+  end
 
   // The counts clear once the link is down and the pipeline is empty, so a
   // TLP parsed after the fall is still checked and counted against the old
@@ -573,6 +610,10 @@ module csw_ingress_port
           if (route_valid && (route_slot == SLOT_W'(s))) begin
             sl_routed_r[s] <= 1'b1;
           end
+          if (late && (cur_slot_r == SLOT_W'(s))) begin
+            sl_overflow_r[s] <= overflow;
+            sl_charged_r[s]  <= consume;
+          end
         end
       end
     end
@@ -586,6 +627,9 @@ module csw_ingress_port
     for (int s = 0; s < SLOTS; s++) begin
       if (parse && (alloc_ptr_r == SLOT_W'(s))) begin
         sl_info_r[s] <= info;
+      end else if (late && (cur_slot_r == SLOT_W'(s))) begin
+        sl_info_r[s].cls     <= info.cls;
+        sl_info_r[s].credits <= info.credits;
       end
       if (route_valid && (route_slot == SLOT_W'(s))) begin
         sl_route_r[s] <= route;
@@ -849,6 +893,9 @@ module csw_ingress_port
   a_credit_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     consume |-> ((i_cl_hdr[info.cls] - sel_cr_hdr) >= 8'd1) && (DCRED_W'(info.credits) <= avail_data));
+  // A later beat of a prefixed TLP is searched only while it holds the decoder
+  a_late_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p1_go && p1_late |-> i_dec_gnt);
   a_no_alloc_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) parse |-> slot_count_r < SLOT_W'(SLOTS));
   a_evt_onehot :

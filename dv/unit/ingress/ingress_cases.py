@@ -1456,6 +1456,156 @@ async def test_broadcast_malformed(dut):
 
 
 # -----------------------------------------------------------------------------
+# TLP prefixes
+# -----------------------------------------------------------------------------
+def prefixed(data: bytes, count: int) -> bytes:
+    """count TLP prefix dwords (Fmt 100b), End-End and Local in turn, ahead of data."""
+    return b"".join(bytes([0x9E if i % 2 else 0x8E, 0x5A, i, 0xC3]) for i in range(count)) + data
+
+
+def received(dut) -> list:
+    """Header and data credits received per class, from the receive counts."""
+    hdr = int(dut.o_cr_hdr.value)
+    data = int(dut.o_cr_data.value)
+    return [(hdr >> (8 * c) & 0xff, data >> (12 * c) & 0xfff) for c in range(3)]
+
+
+async def prefix_outcomes(env, cases: list, overflow_counts: tuple) -> list:
+    """Send each prefixed case on an idle port and check the credits it consumes
+    and returns; then the overflow cases with no posted header credit left, and
+    an ordinary write. Returns the failures."""
+    dut = env.dut
+    target = 2 if env.port != 2 else 3
+    failures = []
+    for what, data, cls, credits in cases:
+        before = received(dut)
+        ret_mark = len(env.ret)
+        enq, evt, disc = await outcome_of(env, data)
+        after = received(dut)
+        ret = env.ret[ret_mark:]
+        want = list(before)
+        if cls is not None:
+            want[cls] = ((before[cls][0] + 1) & 0xff, (before[cls][1] + credits) & 0xfff)
+        want_ret = [] if cls is None else [(cls, credits)]
+        if enq or disc or evt != ["malformed"] or ret != want_ret or after != want:
+            failures.append(f"{what}: {enq} {disc} {evt}, returned {ret}, counts {before} to {after}")
+
+    env.cl[P] = [received(dut)[P][0], 2000]
+    env.drive_cl()
+    for count in overflow_counts:
+        before = received(dut)
+        ret_mark = len(env.ret)
+        enq, evt, disc = await outcome_of(env, prefixed(wire(mwr(mem_addr(target), 1)), count))
+        if enq or evt != ["overflow"] or env.ret[ret_mark:] or received(dut) != before:
+            failures.append(f"{count} prefixes beyond the credits: {enq} {evt} {env.ret[ret_mark:]}")
+    env.cl[P] = [200, 2000]
+    env.drive_cl()
+
+    data = wire(mwr(mem_addr(target) + 0x40, 9, tag=9))
+    enq, evt, disc = await outcome_of(env, data)
+    if len(enq) != 1 or evt or env.chain(enq[0]["desc"]["cell0"], len(data) // 4) != data:
+        failures.append(f"write after the prefixed TLPs: {enq} {evt}")
+    return failures
+
+
+@cocotb.test()
+async def test_prefix_credits(dut):
+    """A TLP behind prefix dwords is malformed and consumes and returns the
+    credits of the header behind them, or is a receiver overflow beyond the
+    advertisement. A TLP that ends before that header consumes nothing."""
+    env = IngressEnv(dut)
+    dut = env.dut
+    await env.start()
+    env.ret_rate = 0.5
+    last = env.beat_dw - 1
+    target = 2 if env.port != 2 else 3
+    cpl_bus = 0x20 * target + 1 if env.port == 0 else 0x05
+    reserved = bytes([0x03, 0, 0, 1]) + bytes(8)
+    cases = [(f"{count} prefixes, one-dword write", prefixed(wire(mwr(mem_addr(target), 1)), count), P, 1)
+             for count in sorted({1, 2, last})]
+    cases += [
+        ("1 prefix, 64-dword write", prefixed(wire(mwr(mem_addr(target), 64, tag=3)), 1), P, 16),
+        (f"{last} prefixes, 4-dword read", prefixed(wire(mrd(mem_addr(target), 4, tag=4)), last), NP, 0),
+        ("2 prefixes, completion", prefixed(completion(cpl_bus, 5), 2), CPL, 1),
+        (f"{last} prefixes, message", prefixed(msg(RT_RC, VENDOR_TYPE0, 0x2100), last), P, 0),
+        ("1 prefix, message with data", prefixed(msgd(RT_RC, VENDOR_TYPE0, 0x2100, bytes(40)), 1), P, 3),
+        ("2 prefixes, one-dword write with digest", prefixed(wire(mwr(mem_addr(target), 1, td=True)), 2),
+         P, 1),
+        ("prefixes only", prefixed(b"", 2), None, 0),
+        ("1 prefix, reserved Type", prefixed(reserved, 1), None, 0),
+    ]
+    failures = await prefix_outcomes(env, cases, (1,))
+    assert not failures, "\n".join(failures)
+    env.check()
+
+
+@cocotb.test()
+async def test_prefix_credits_later_beat(dut):
+    """As test_prefix_credits, with the header behind the prefixes starting in
+    the second beat or later."""
+    env = IngressEnv(dut)
+    dut = env.dut
+    await env.start()
+    env.ret_rate = 0.5
+    beat = env.beat_dw
+    target = 2 if env.port != 2 else 3
+    cpl_bus = 0x20 * target + 1 if env.port == 0 else 0x05
+    cases = [(f"{count} prefixes, one-dword write", prefixed(wire(mwr(mem_addr(target), 1)), count), P, 1)
+             for count in (beat, beat + 1, 2 * beat - 1, 2 * beat, 2 * beat + 3)]
+    cases += [
+        (f"{beat} prefixes, 4-dword read", prefixed(wire(mrd(mem_addr(target), 4, tag=4)), beat), NP, 0),
+        (f"{beat + 2} prefixes, completion", prefixed(completion(cpl_bus, 5), beat + 2), CPL, 1),
+        ("prefixes only, three beats", prefixed(b"", 2 * beat + 1), None, 0),
+    ]
+    failures = await prefix_outcomes(env, cases, (beat + 1,))
+    assert not failures, "\n".join(failures)
+    env.check()
+
+
+@cocotb.test()
+async def test_prefix_mixed_traffic(dut):
+    """Prefixed TLPs of every length among ordinary writes, with grant waits and
+    backpressure, and on a pair from both members at once, so later beats
+    compete with the partner's headers for the decoder."""
+    if int(dut.MEMBERS.value) > 1:
+        envs = await pair_envs(dut)
+    else:
+        envs = [IngressEnv(dut)]
+        await envs[0].start()
+    plans = []
+    for env in envs:
+        env.gnt_rate = 0.7
+        env.ready_rate = 0.7
+        env.ret_rate = 0.5
+        target = 2 if env.port != 2 else 3
+        sent, returns, forwarded = [], [], 0
+        for i in range(60):
+            if env.rng.random() < 0.5:
+                length = env.rng.choice([1, 4, 9, 33])
+                data = wire(mwr(mem_addr(target) + 0x10 * i, length, tag=i))
+                sent.append(data)
+                forwarded += (length + 3) // 4
+            else:
+                count = env.rng.randint(1, 2 * env.beat_dw + 2)
+                length = env.rng.choice([1, 8, 40])
+                data = prefixed(wire(mwr(mem_addr(target), length, tag=i)), count)
+                returns.append((P, (length + 3) // 4))
+            env.send(data)
+        plans.append((env, sent, returns, forwarded))
+    for env in envs:
+        await env.idle(300)
+    for env, sent, returns, forwarded in plans:
+        env.check()
+        assert len(env.enq) == len(sent), f"port {env.port}: {len(env.enq)} of {len(sent)} enqueued"
+        for item, data in zip(env.enq, sent):
+            assert env.chain(item["desc"]["cell0"], item["desc"]["dwords"]) == data, "stored bytes differ"
+        assert env.ret == returns, f"port {env.port}: returned {env.ret}, expected {returns}"
+        assert env.evt == ["malformed"] * len(returns) and not env.disc, (env.evt, env.disc)
+        want = sum(credits for _, credits in returns) + forwarded
+        assert received(env.dut)[P] == ((len(sent) + len(returns)) & 0xff, want & 0xfff)
+
+
+# -----------------------------------------------------------------------------
 # Shared decoder of a downstream pair
 # -----------------------------------------------------------------------------
 PAIR_RATE = 0.9          # TLPs per cycle, both members at full stream rate
