@@ -169,7 +169,8 @@ TLPs back to back, whenever the store has cells for the advertised credits.
 Ports 1 and 2 share one header decoder and one store write slot, and so do
 ports 3 and 4, so the two ports of a pair take at most one TLP per cycle
 together. When both present a header in the same cycle, ``rx_ready`` of one
-of them is low for one cycle.
+of them is low for one cycle. Every beat of a TLP that starts with a TLP
+prefix counts as a header for this rule.
 
 The longer stalls of ``rx_ready`` are listed in the following table with the
 longest time it stays low for each cause. ``rx_ready`` can be high for a
@@ -562,6 +563,14 @@ and counted:
   than 0 or a TC other than 0,
 * a memory read or write (not an AtomicOp) with Length 1 and a non-zero Last
   DW BE, or with Length above 1 and a zero First DW BE or Last DW BE.
+
+A TLP that starts with TLP prefixes carries the credits of the header behind
+them, which is the first dword whose Fmt is not 100b, in whichever beat it
+lies. The Fmt and Type of that dword give the class and its Length gives the
+data credits. These credits are consumed and returned as for any other
+malformed TLP, or the TLP is a receiver overflow when they exceed the
+advertisement (section 4.1). A TLP that ends before that header, or whose
+header has a reserved Fmt or Type encoding, consumes no credits.
 
 Poisoned TLPs are forwarded unchanged and recorded in the status registers of
 the ingress port's bridge (section 10.1).

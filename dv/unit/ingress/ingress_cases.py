@@ -606,6 +606,50 @@ async def test_configuration_port0(dut):
 
 
 @cocotb.test()
+async def test_type1_bus0_unnamed(dut):
+    """An upstream bridge whose Secondary Bus Number is still 0 claims no bus, so
+    Type 1 requests to bus 0 get UR and reach no downstream bridge."""
+    env = IngressEnv(dut)
+    dut = env.dut
+    await env.start()
+    if env.port != 0:
+        return
+    env.cfgs[0].update(pri_bus=1, sec_bus=0, sub_bus=6)
+    for k in range(1, PORTS):
+        env.cfgs[k].update(pri_bus=0, sec_bus=0, sub_bus=0)
+    env.drive_cfg()
+    failures = []
+    cases = [
+        ("Type 1 read, bus 0 device 0", wire(cfg(TlpType.CFG_READ_1, 0, 0, 0))),
+        ("Type 1 write, bus 0 device 0", wire(cfg(TlpType.CFG_WRITE_1, 0, 0, 1, b"\x06\x00\x00\x00"))),
+        ("Type 1 read, bus 0 device 3", wire(cfg(TlpType.CFG_READ_1, 0, 3, 0))),
+    ]
+    for what, data in cases:
+        cfg_mark = len(env.cfg)
+        enq, evt, disc = await outcome_of(env, data)
+        if len(env.cfg) != cfg_mark or len(enq) != 1 or enq[0]["port"] != 0 or enq[0]["cls"] != CPL \
+                or evt != ["ur_np"]:
+            failures.append(f"{what}: {env.cfg[cfg_mark:]} {enq} {evt} {disc}")
+            continue
+        cpl = Tlp.unpack_header(env.cells[enq[0]["desc"]["cell0"]][0].to_bytes(32, "little")[:12])
+        if cpl.fmt_type != TlpType.CPL or cpl.status != CplStatus.UR:
+            failures.append(f"{what}: completion {cpl.fmt_type} status {cpl.status}")
+
+    # Type 0 still reaches the upstream bridge, and bus 1 once it is named
+    cfg_mark = len(env.cfg)
+    enq, evt, disc = await outcome_of(env, wire(cfg(TlpType.CFG_READ_0, 0, 0, 0)))
+    if len(env.cfg) != cfg_mark + 1 or enq or evt:
+        failures.append(f"Type 0 read: {env.cfg[cfg_mark:]} {enq} {evt}")
+    env.cfgs[0].update(sec_bus=1)
+    env.drive_cfg()
+    enq, evt, disc = await outcome_of(env, wire(cfg(TlpType.CFG_READ_1, 1, 0, 0)))
+    if len(env.cfg) != cfg_mark + 2 or env.cfg[-1]["dev"] != 0 or enq or evt:
+        failures.append(f"Type 1 read of bus 1 once named: {env.cfg[cfg_mark:]} {enq} {evt}")
+    assert not failures, "\n".join(failures)
+    env.check()
+
+
+@cocotb.test()
 async def test_completion_routing(dut):
     env = IngressEnv(dut)
     dut = env.dut
@@ -939,6 +983,47 @@ async def test_err_message_gate(dut):
     discarded = 2 + sum(not err_forwarded(code, [c & 1, c >> 1 & 1], [c >> 2 & 1, c >> 3 & 1])
                         for c in range(16) for code in (ERR_COR, ERR_NONFATAL, ERR_FATAL))
     assert all(item == (P, 0) for item in env.ret) and len(env.ret) == discarded, env.ret
+    env.check()
+
+
+@cocotb.test()
+async def test_messages_to_root_complex(dut):
+    """Messages routed to the root complex leave on port 0 whatever their address
+    bytes hold and whichever downstream window claims that address."""
+    env = IngressEnv(dut)
+    dut = env.dut
+    await env.start()
+    if env.port == 0:
+        return
+    other = 3 if env.port != 3 else 1
+    requester = 0x2100
+    settings = [
+        ("reset memory window", dict(mem_base=0, mem_limit=0)),
+        ("reset memory window, Memory Space Enable clear", dict(mem_base=0, mem_limit=0, mem_en=0)),
+        ("prefetchable window at 0", dict(pref_base=0, pref_limit=0)),
+        ("programmed windows", {}),
+    ]
+    failures = []
+    for name, setting in settings:
+        env.cfgs = bridge_cfgs()
+        for k in range(PORTS):
+            env.cfgs[k].update(serr_en=1, bc_serr_en=1)
+        env.cfgs[other].update(setting)
+        env.drive_cfg()
+        targets = [0] if setting else [mem_addr(other), ((0x100000 + 0x10 * other) << 20) + 0x40]
+        for target in targets:
+            for code in (PM_PME, ERR_COR, ERR_NONFATAL, ERR_FATAL, VENDOR_TYPE0):
+                data = msg(RT_RC, code, requester, target)
+                enq, evt, disc = await outcome_of(env, data)
+                want_evt = ["sys_err_rx"] if code in (ERR_NONFATAL, ERR_FATAL) else []
+                what = f"{name}, code {code:#x}, address {target:#x}"
+                if len(enq) != 1 or enq[0]["port"] != 0 or enq[0]["cls"] != P or evt != want_evt or disc:
+                    failures.append(f"{what}: {enq} {evt} {disc}")
+                elif env.chain(enq[0]["desc"]["cell0"], 4) != data:
+                    failures.append(f"{what}: forwarded bytes differ")
+    env.cfgs = bridge_cfgs()
+    env.drive_cfg()
+    assert not failures, "\n".join(failures)
     env.check()
 
 
@@ -1368,6 +1453,156 @@ async def test_broadcast_malformed(dut):
     await settle(env)
     assert not failures, "\n".join(failures)
     env.check()
+
+
+# -----------------------------------------------------------------------------
+# TLP prefixes
+# -----------------------------------------------------------------------------
+def prefixed(data: bytes, count: int) -> bytes:
+    """count TLP prefix dwords (Fmt 100b), End-End and Local in turn, ahead of data."""
+    return b"".join(bytes([0x9E if i % 2 else 0x8E, 0x5A, i, 0xC3]) for i in range(count)) + data
+
+
+def received(dut) -> list:
+    """Header and data credits received per class, from the receive counts."""
+    hdr = int(dut.o_cr_hdr.value)
+    data = int(dut.o_cr_data.value)
+    return [(hdr >> (8 * c) & 0xff, data >> (12 * c) & 0xfff) for c in range(3)]
+
+
+async def prefix_outcomes(env, cases: list, overflow_counts: tuple) -> list:
+    """Send each prefixed case on an idle port and check the credits it consumes
+    and returns; then the overflow cases with no posted header credit left, and
+    an ordinary write. Returns the failures."""
+    dut = env.dut
+    target = 2 if env.port != 2 else 3
+    failures = []
+    for what, data, cls, credits in cases:
+        before = received(dut)
+        ret_mark = len(env.ret)
+        enq, evt, disc = await outcome_of(env, data)
+        after = received(dut)
+        ret = env.ret[ret_mark:]
+        want = list(before)
+        if cls is not None:
+            want[cls] = ((before[cls][0] + 1) & 0xff, (before[cls][1] + credits) & 0xfff)
+        want_ret = [] if cls is None else [(cls, credits)]
+        if enq or disc or evt != ["malformed"] or ret != want_ret or after != want:
+            failures.append(f"{what}: {enq} {disc} {evt}, returned {ret}, counts {before} to {after}")
+
+    env.cl[P] = [received(dut)[P][0], 2000]
+    env.drive_cl()
+    for count in overflow_counts:
+        before = received(dut)
+        ret_mark = len(env.ret)
+        enq, evt, disc = await outcome_of(env, prefixed(wire(mwr(mem_addr(target), 1)), count))
+        if enq or evt != ["overflow"] or env.ret[ret_mark:] or received(dut) != before:
+            failures.append(f"{count} prefixes beyond the credits: {enq} {evt} {env.ret[ret_mark:]}")
+    env.cl[P] = [200, 2000]
+    env.drive_cl()
+
+    data = wire(mwr(mem_addr(target) + 0x40, 9, tag=9))
+    enq, evt, disc = await outcome_of(env, data)
+    if len(enq) != 1 or evt or env.chain(enq[0]["desc"]["cell0"], len(data) // 4) != data:
+        failures.append(f"write after the prefixed TLPs: {enq} {evt}")
+    return failures
+
+
+@cocotb.test()
+async def test_prefix_credits(dut):
+    """A TLP behind prefix dwords is malformed and consumes and returns the
+    credits of the header behind them, or is a receiver overflow beyond the
+    advertisement. A TLP that ends before that header consumes nothing."""
+    env = IngressEnv(dut)
+    dut = env.dut
+    await env.start()
+    env.ret_rate = 0.5
+    last = env.beat_dw - 1
+    target = 2 if env.port != 2 else 3
+    cpl_bus = 0x20 * target + 1 if env.port == 0 else 0x05
+    reserved = bytes([0x03, 0, 0, 1]) + bytes(8)
+    cases = [(f"{count} prefixes, one-dword write", prefixed(wire(mwr(mem_addr(target), 1)), count), P, 1)
+             for count in sorted({1, 2, last})]
+    cases += [
+        ("1 prefix, 64-dword write", prefixed(wire(mwr(mem_addr(target), 64, tag=3)), 1), P, 16),
+        (f"{last} prefixes, 4-dword read", prefixed(wire(mrd(mem_addr(target), 4, tag=4)), last), NP, 0),
+        ("2 prefixes, completion", prefixed(completion(cpl_bus, 5), 2), CPL, 1),
+        (f"{last} prefixes, message", prefixed(msg(RT_RC, VENDOR_TYPE0, 0x2100), last), P, 0),
+        ("1 prefix, message with data", prefixed(msgd(RT_RC, VENDOR_TYPE0, 0x2100, bytes(40)), 1), P, 3),
+        ("2 prefixes, one-dword write with digest", prefixed(wire(mwr(mem_addr(target), 1, td=True)), 2),
+         P, 1),
+        ("prefixes only", prefixed(b"", 2), None, 0),
+        ("1 prefix, reserved Type", prefixed(reserved, 1), None, 0),
+    ]
+    failures = await prefix_outcomes(env, cases, (1,))
+    assert not failures, "\n".join(failures)
+    env.check()
+
+
+@cocotb.test()
+async def test_prefix_credits_later_beat(dut):
+    """As test_prefix_credits, with the header behind the prefixes starting in
+    the second beat or later."""
+    env = IngressEnv(dut)
+    dut = env.dut
+    await env.start()
+    env.ret_rate = 0.5
+    beat = env.beat_dw
+    target = 2 if env.port != 2 else 3
+    cpl_bus = 0x20 * target + 1 if env.port == 0 else 0x05
+    cases = [(f"{count} prefixes, one-dword write", prefixed(wire(mwr(mem_addr(target), 1)), count), P, 1)
+             for count in (beat, beat + 1, 2 * beat - 1, 2 * beat, 2 * beat + 3)]
+    cases += [
+        (f"{beat} prefixes, 4-dword read", prefixed(wire(mrd(mem_addr(target), 4, tag=4)), beat), NP, 0),
+        (f"{beat + 2} prefixes, completion", prefixed(completion(cpl_bus, 5), beat + 2), CPL, 1),
+        ("prefixes only, three beats", prefixed(b"", 2 * beat + 1), None, 0),
+    ]
+    failures = await prefix_outcomes(env, cases, (beat + 1,))
+    assert not failures, "\n".join(failures)
+    env.check()
+
+
+@cocotb.test()
+async def test_prefix_mixed_traffic(dut):
+    """Prefixed TLPs of every length among ordinary writes, with grant waits and
+    backpressure, and on a pair from both members at once, so later beats
+    compete with the partner's headers for the decoder."""
+    if int(dut.MEMBERS.value) > 1:
+        envs = await pair_envs(dut)
+    else:
+        envs = [IngressEnv(dut)]
+        await envs[0].start()
+    plans = []
+    for env in envs:
+        env.gnt_rate = 0.7
+        env.ready_rate = 0.7
+        env.ret_rate = 0.5
+        target = 2 if env.port != 2 else 3
+        sent, returns, forwarded = [], [], 0
+        for i in range(60):
+            if env.rng.random() < 0.5:
+                length = env.rng.choice([1, 4, 9, 33])
+                data = wire(mwr(mem_addr(target) + 0x10 * i, length, tag=i))
+                sent.append(data)
+                forwarded += (length + 3) // 4
+            else:
+                count = env.rng.randint(1, 2 * env.beat_dw + 2)
+                length = env.rng.choice([1, 8, 40])
+                data = prefixed(wire(mwr(mem_addr(target), length, tag=i)), count)
+                returns.append((P, (length + 3) // 4))
+            env.send(data)
+        plans.append((env, sent, returns, forwarded))
+    for env in envs:
+        await env.idle(300)
+    for env, sent, returns, forwarded in plans:
+        env.check()
+        assert len(env.enq) == len(sent), f"port {env.port}: {len(env.enq)} of {len(sent)} enqueued"
+        for item, data in zip(env.enq, sent):
+            assert env.chain(item["desc"]["cell0"], item["desc"]["dwords"]) == data, "stored bytes differ"
+        assert env.ret == returns, f"port {env.port}: returned {env.ret}, expected {returns}"
+        assert env.evt == ["malformed"] * len(returns) and not env.disc, (env.evt, env.disc)
+        want = sum(credits for _, credits in returns) + forwarded
+        assert received(env.dut)[P] == ((len(sent) + len(returns)) & 0xff, want & 0xfff)
 
 
 # -----------------------------------------------------------------------------
