@@ -45,6 +45,7 @@ class SvcEnv:
         self.ready = 1
         self.local_ret = {}
         self.returns = []               # (cycle, port) of slot power messages leaving
+        self.return_delay = (3, 12)     # cycles from the writer's take to the return
         self.errors = []
         self.cycle = 0
 
@@ -103,7 +104,7 @@ class SvcEnv:
         self.compare()
         taken = self.model.msg if (self.model.msg is not None and self.ready) else None
         if taken is not None and taken[0] == "sspl":
-            self.returns.append((self.cycle + self.rng.randint(3, 12), taken[1]))
+            self.returns.append((self.cycle + self.rng.randint(*self.return_delay), taken[1]))
         self.model.clock(full, list(self.link_up), {n: dict(v) for n, v in self.slot_in.items()}, write,
                          dict(self.int_disable), list(self.bridge_ids), self.ready, dict(self.local_ret))
         self.cycle += 1
@@ -465,6 +466,29 @@ async def test_slot_power_merge_while_offered(dut):
     await env.idle(3, ready=0)
     await env.drain()
     await env.idle(20)
+    env.check()
+    if HOTPLUG:
+        assert env.sent(start) == [sspl_msg(1)], env.sent(start)
+    else:
+        assert not env.sent(start), env.sent(start)
+
+
+@cocotb.test()
+async def test_slot_power_merge_while_queued(dut):
+    """A Slot Capabilities write while the port's Set_Slot_Power_Limit waits in
+    the store, taken by the writer but not yet sent, merges with it."""
+    env = SvcEnv(dut, 11)
+    env.return_delay = (40, 40)
+    await env.start()
+    await env.idle(4)
+    start = len(env.model.messages)
+    await env.step(write=dict(cap_wr=0b0001, be=0b1111, data=0))
+    await env.idle(10)
+    for _ in range(2):
+        await env.step(write=dict(cap_wr=0b0001, be=0b1111, data=0))
+        await env.idle(4)
+    await env.idle(50)
+    await env.drain()
     env.check()
     if HOTPLUG:
         assert env.sent(start) == [sspl_msg(1)], env.sent(start)
