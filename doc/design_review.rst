@@ -19,7 +19,10 @@ to PS-13. The release change (read path without the store's return register,
 shared pair decoders, write buffer sizing, pool and growth) was reviewed once
 before its design work, with findings RB-01 to RB-03, and a second time from
 the requirements, the plan and the design specification while its RTL was
-being written, with findings RV-01 to RV-11. The last column names the test or
+being written, with findings RV-01 to RV-11. The stale link state (a
+``link_up`` left high across a reset, interface specification, section 5.1)
+was reviewed from the requirements, the interface specification and its RTL
+change, with findings LR-01 to LR-03. The last column names the test or
 run that covers each finding, or says what is still missing. Severity is
 critical (data loss, hang or a missed target by design), major (a wrong result
 in a reachable case) or minor.
@@ -611,3 +614,88 @@ The findings are listed in the following table.
      - The dword after the completion's three dwords is written as zero.
      - Ingress unit case with the rewrite held while beats arrive;
        ``test_random_mix``.
+   * - IR-9
+     - A reset of the core with the links up, the downstream link layers
+       dropping ``link_up`` 9 to 150 cycles after ``link_enable`` fell while
+       their partners kept sending: ``rx_ready`` rose in the first cycle after
+       the reset with ``link_enable`` still low, beats from the middle of TLPs
+       were taken, TLPs sent with the old credits were accepted and UpdateFCs
+       carried the reset limits, so a partner's limit went backwards. The late
+       fall of port 0's ``link_up`` reset the core a second time. Link Disable
+       left ``rx_ready`` high until ``link_up`` fell.
+     - critical
+     - A stale flop per port in ``csw_rst``, loaded from ``link_up`` in every
+       reset cycle and cleared by a low ``link_up``. The units take the live
+       link (``link_up`` and ``link_enable`` high, not stale), partner reports
+       of a stale link are ignored, and a flush and the port 0 core reset start
+       only from a live link.
+     - ``test_stale_core_reset``, ``test_stale_block_reset``,
+       ``test_stale_link_disable``, ``test_stale_first_access``; error unit
+       case ``test_stale_link``.
+   * - IR-10
+     - A PM_PME or ``ERR_`` message from port 2 left on port 3, whose memory
+       window at its reset value (0 to FFFFFh) claimed the zero address bytes
+       of the message. Bytes 8 to 15 inside another window sent it there.
+     - major
+     - Messages routed to the root complex take port 0. Only address and ID
+       routing take the port of a window or bus claim.
+     - ``test_err_to_root_*``, ``test_pm_pme_*``,
+       ``test_pm_routes_reserved_bytes``; ingress unit case
+       ``test_messages_to_root_complex``.
+   * - IR-11
+     - A one-dword write behind one TLP prefix was dropped as malformed, but
+       its credits were never returned, so the port's posted window stayed
+       short by the write until its link restarted.
+     - critical
+     - The class and credits of a prefixed TLP come from the header behind its
+       prefix dwords, found in the first beat or a later one, and are consumed
+       and returned as for any malformed TLP.
+     - ``test_prefix_credits_downstream``, ``test_prefix_credits_upstream``,
+       ``test_prefix_credits_several``; ingress unit cases
+       ``test_prefix_credits``, ``test_prefix_credits_later_beat``,
+       ``test_prefix_mixed_traffic``.
+   * - IR-12
+     - With the upstream bridge's Secondary Bus Number still 0, a Type 1
+       configuration read of bus 0 was answered by downstream bridge 1, and a
+       write landed in it.
+     - major
+     - The internal bus is claimed only once the upstream bridge's Secondary
+       Bus Number is non-zero, as for the downstream bridges.
+     - ``test_cfg_bus_zero_unnumbered``; ingress unit case
+       ``test_type1_bus0_unnamed``.
+   * - IR-13
+     - The UR completions of reads flushed from port 1 with Tag[9:8] of 01b
+       and 11b reached their requester with Tag[9:8] of 00b. Configuration
+       completions lost the same bits.
+     - major
+     - The request types carry the whole 10-bit tag, and the local writer
+       writes T9 and T8 from it.
+     - ``test_flush_ur_extended_tags``, ``test_cfg_extended_tags``; unit cases
+       ``test_extended_tags`` (configuration space and local writer) and
+       ``test_flush_extended_tags`` (egress).
+   * - LR-01
+     - Link Disable with the lists empty and a link layer that drops
+       ``link_up`` 50 cycles after ``link_enable`` falls: the flush bound of
+       the interface specification ended the flush within 6 cycles, but the
+       flush waits for the raw ``link_up`` to fall.
+     - minor
+     - The bound of section 5.2 includes the fall of the raw ``link_up``.
+     - ``test_stale_link_disable``.
+   * - LR-02
+     - Read with ``link_up`` standing for the usable link, the sentences on
+       the link layer's own duties (``link_up`` may rise only while
+       ``link_enable`` is high, the flush ends once ``link_up`` has fallen,
+       InitFC reported while ``link_up`` is low) no longer said what the input
+       must do.
+     - minor
+     - Those sentences name the raw ``link_up``.
+     - Reading of the interface specification; no test.
+   * - LR-03
+     - ``updfc_req`` and ``hot_reset`` come from flops, so they can still be
+       high in the first cycle in which ``i_rst_n`` is low, where the
+       specification said they are low while ``i_rst_n`` is low.
+     - minor
+     - The specification gives them low from the first clock edge at which
+       ``i_rst_n`` is sampled low. The RTL is unchanged.
+     - ``test_reset`` (reset outputs checked from that edge) and the strict
+       port checks of ``test_stale_link``.
