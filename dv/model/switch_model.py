@@ -454,13 +454,14 @@ class SwitchModel:
                 return self._unsupported(port, hdr, tlp, seq, credit, f"Type 0 to function {hdr.function}")
             return self._local_config(port, hdr, tlp, seq, credit, 0)
 
-        if hdr.bus == up.sec_bus:
+        # A bridge whose Secondary Bus Number is 0 claims no bus
+        if up.sec_bus and hdr.bus == up.sec_bus:
             if hdr.device <= 3 and hdr.function == 0:
                 return self._local_config(port, hdr, tlp, seq, credit, hdr.device + 1)
             return self._unsupported(port, hdr, tlp, seq, credit,
                                      f"internal bus device {hdr.device} function {hdr.function}")
         for k in range(1, NUM_PORTS):
-            if hdr.bus == self.bridges[k].sec_bus:
+            if self.bridges[k].sec_bus and hdr.bus == self.bridges[k].sec_bus:
                 if hdr.device != 0:
                     return self._unsupported(port, hdr, tlp, seq, credit,
                                              f"device {hdr.device} on the secondary bus of bridge {k}")
@@ -472,7 +473,7 @@ class SwitchModel:
                 return self._forward(port, hdr, converted, seq, credit, k, kind="type0")
         for k in range(1, NUM_PORTS):
             bridge = self.bridges[k]
-            if bridge.sec_bus < hdr.bus <= bridge.sub_bus:
+            if bridge.sec_bus and bridge.sec_bus < hdr.bus <= bridge.sub_bus:
                 if not self.link[k]:
                     return self._unsupported(port, hdr, tlp, seq, credit, f"link of port {k} down")
                 if self.bridges[k].d3hot:

@@ -67,6 +67,19 @@ def test_config_read_data_and_completer(switch):
     board.check_done()
 
 
+def test_config_bus_zero_unnumbered(bare):
+    model, _ = bare
+    model.rx(0, tb.cfg_write(tb.UP_BUS, 0, 0, 0x06, 0x0006_0001, type1=False))
+    for write in (False, True):
+        request = tb.cfg_write(0, 0, 0, 0x06, 0x0005_0302, tag=3) if write else tb.cfg_read(0, 0, 0, 0x00, tag=4)
+        outcome = model.rx(0, request)
+        assert outcome.action == "ur" and outcome.egress == 0, outcome
+        cpl = Tlp.unpack(outcome.expect.data)
+        assert cpl.status == CplStatus.UR and cpl.completer_id == PcieId(tb.UP_BUS, 0, 0)
+    assert model.bridges[1].sec_bus == 0
+    assert model.rx(0, tb.cfg_read(3, 0, 0, 0x00, tag=5)).action == "ur"
+
+
 def test_config_write_byte_enables(switch):
     model, board = switch
     model.rx(0, tb.cfg_write(tb.INTERNAL_BUS, 2, 0, 0x06, 0x00FF_FFFF, first_be=0b0100))
