@@ -306,6 +306,26 @@ def test_malformed(switch, name, port):
     assert model.counters["malformed"][port] == 1
 
 
+@pytest.mark.parametrize("count", [1, 2, 4, 5])
+def test_prefix_credits(switch, count):
+    """A prefixed TLP takes the credits of the header behind its prefixes and returns them when dropped."""
+    model, _ = switch
+    cases = [(CLS_P, 1, tb.mem_write(0x8000_0100, bytes(4))), (CLS_NP, 0, tb.mem_read(0x8000_0100, 4)),
+             (CLS_CPL, 1, tb.completion(tb.endpoint_id(1), tb.RC_ID, 5, bytes(4))),
+             (CLS_P, 2, tb.mem_write(0x4_0000_0100, bytes(32)))]
+    for cls, credits, tlp in cases:
+        for _ in range(count):
+            tlp = tb.with_prefix(tlp, 0x9100_0000 | count)
+        hdr = decode(tlp)
+        assert (hdr.kind, hdr.cls, hdr.data_credits, hdr.prefix_dw) == ("prefix", cls, credits, count)
+        before = list(model.consumed[2][cls])
+        outcome = model.rx(2, tlp)
+        assert outcome.action == "drop" and outcome.reason.startswith("malformed"), outcome
+        assert model.consumed[2][cls] == [before[0] + 1, before[1] + credits]
+        assert model.outstanding[2][cls] == [0, 0]
+    assert decode(tb.with_prefix(b"")).cls is None
+
+
 def test_legal_edge_cases(switch):
     model, _ = switch
     assert routed(model, 0, tb.mem_write(0x8000_0FFC, bytes(4)))[0] == "forward"
@@ -421,12 +441,12 @@ def test_credit_balance(switch):
     for port in range(1, 5):
         assert model.check_credits(port, limits_after(model, port, (2, 1))) == [], port
 
-    # The prefix TLP was charged to some class by the core
-    limits = limits_after(model, 0)
-    limits[CLS_NP] = (limits[CLS_NP][0] + 1, limits[CLS_NP][1])
-    assert model.check_credits(0, limits) == []
-
     assert model.check_credits(0, limits_after(model, 0)) == []
+
+    # A core that keeps the posted credits of the prefixed write is caught
+    limits = limits_after(model, 0)
+    limits[CLS_P] = (limits[CLS_P][0] - 1, limits[CLS_P][1] - 1)
+    assert model.check_credits(0, limits)
 
     limits = limits_after(model, 0)
     limits[CLS_CPL] = (limits[CLS_CPL][0] - 1, limits[CLS_CPL][1])

@@ -68,6 +68,7 @@ class Header:
     status:       int = 0
     msg_route:    int = 0
     msg_code:     int = 0
+    prefix_dw:    int = 0
 
     @property
     def ro(self):
@@ -121,11 +122,34 @@ def classify(fmt, typ):
     return "reserved", None
 
 
+def prefix_dwords(raw):
+    """Number of TLP prefix dwords (Fmt 100b) in front of the header."""
+    count = 0
+    while len(raw) >= 4 * (count + 1) and raw[4 * count] >> 5 == FMT_PREFIX:
+        count += 1
+    return count
+
+
 def decode(raw):
     """Decode the header fields of a TLP given as stream bytes."""
     raw = bytes(raw)
     hdr = Header(raw=raw)
     if len(raw) < 4:
+        return hdr
+
+    # A prefixed TLP is malformed, and it carries the class and data credits
+    # of the header behind its prefixes. Without a header it has no class.
+    prefixes = prefix_dwords(raw)
+    if prefixes:
+        inner = decode(raw[4 * prefixes:])
+        hdr.kind = "prefix"
+        hdr.fmt = FMT_PREFIX
+        hdr.prefix_dw = prefixes
+        if len(raw) > 4 * prefixes and inner.kind != "reserved":
+            hdr.cls = inner.cls
+            hdr.length_field = inner.length_field
+            hdr.length = inner.length
+            hdr.has_data = inner.has_data
         return hdr
 
     # Dword 0
@@ -181,6 +205,9 @@ def decode(raw):
 def summary(raw):
     """One-line description of a TLP for failure messages."""
     hdr = decode(raw)
+    if hdr.kind == "prefix":
+        inner = summary(raw[4 * hdr.prefix_dw:]) if len(raw) > 4 * hdr.prefix_dw else "no header"
+        return f"{hdr.prefix_dw} prefix dwords, {len(raw) // 4}dw in all, then {inner}"
     text = f"{hdr.kind}[fmt={hdr.fmt:03b} type={hdr.type:05b}] len={hdr.length_field} {len(raw) // 4}dw"
     if hdr.kind in ("mem", "memlk", "io", "atomic"):
         text += f" addr={hdr.address:#x} be={hdr.first_be:x}/{hdr.last_be:x}"
