@@ -17,10 +17,13 @@ _tags = itertools.count()
 # -----------------------------------------------------------------------------
 # Bring-up
 # -----------------------------------------------------------------------------
-async def bring_up(dut, watchdog=400_000):
-    """Raw testbench with the test topology programmed by configuration writes."""
+async def bring_up(dut, watchdog=400_000, skip=()):
+    """Raw testbench with the test topology programmed by configuration writes.
+
+    skip lists (bridge, register) pairs left at their reset value.
+    """
     env = await raw_bench(dut, watchdog=watchdog, configure=False)
-    for write in build.setup_writes():
+    for write in build.setup_writes(skip=skip):
         env.send(0, write)
     await env.drain(limit=40_000)
     return env

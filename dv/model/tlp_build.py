@@ -197,8 +197,11 @@ DEV_CONTROL_REG = 0x16
 DEV_CONTROL_512 = 0x0000_2850
 
 
-def setup_writes(command=CMD_ALL, downstream_command=None):
-    """Configuration writes that program the test topology, in order."""
+def setup_writes(command=CMD_ALL, downstream_command=None, skip=()):
+    """Configuration writes that program the test topology, in order.
+
+    skip lists (bridge, register) pairs left at their reset value.
+    """
     writes = []
     writes.append(cfg_write(UP_BUS, 0, 0, 0x06, (SUB_BUS << 16) | (INTERNAL_BUS << 8) | UP_BUS, type1=False))
     for register, value in window_registers(UPSTREAM_WINDOWS).items():
@@ -210,7 +213,8 @@ def setup_writes(command=CMD_ALL, downstream_command=None):
         bus_value = (bridge["sub"] << 16) | (bridge["sec"] << 8) | INTERNAL_BUS
         writes.append(cfg_write(INTERNAL_BUS, device, 0, 0x06, bus_value))
         for register, value in window_registers(bridge).items():
-            writes.append(cfg_write(INTERNAL_BUS, device, 0, register, value))
+            if (port, register) not in skip:
+                writes.append(cfg_write(INTERNAL_BUS, device, 0, register, value))
         writes.append(cfg_write(INTERNAL_BUS, device, 0, DEV_CONTROL_REG, DEV_CONTROL_512))
         cmd = command if downstream_command is None else downstream_command
         writes.append(cfg_write(INTERNAL_BUS, device, 0, 0x01, cmd))

@@ -15,6 +15,7 @@ from model.errors import (
 from model.harness import (
     bring_up, check_credits, expect_outcome, inject, next_tag, read_register, settle, sync_limits, write_register,
 )
+from model.bridge_regs import CMD_MEM_EN, REG_MEM, REG_PREF, REG_PREF_BASE, REG_PREF_LIMIT
 from model.tlp_fields import MSG_RT_RC
 
 # -----------------------------------------------------------------------------
@@ -60,9 +61,9 @@ def err_from(port, code):
 # -----------------------------------------------------------------------------
 # Bring-up and register access
 # -----------------------------------------------------------------------------
-async def error_bench(dut, watchdog=400_000):
+async def error_bench(dut, watchdog=400_000, skip=()):
     """Test topology, Max_Payload_Size 512 bytes on every bridge, and a scoreboard for merged errors."""
-    env = await bring_up(dut, watchdog=watchdog)
+    env = await bring_up(dut, watchdog=watchdog, skip=skip)
     board = ErrorScoreboard(env.model, log=env.log)
     board.seen = env.scoreboard.seen
     env.scoreboard = board
@@ -365,6 +366,92 @@ async def test_err_forwarding(dut):
     await settle(env)
     check_credits(env)
     env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Messages to the root complex beside a window at its reset value
+# -----------------------------------------------------------------------------
+OPEN_BRIDGE  = 3                                 # memory window left at reset, 0 to FFFFFh
+ROOT_SOURCES = (2, 1, 4)
+WINDOW_CASES = ("reset window", "no memory space", "prefetchable at zero")
+CLOSED_MEM   = 0x0000_FFF0                       # base FFF00000h above limit 000FFFFFh
+
+
+async def reset_window_bench(dut, case="reset window"):
+    """Bridges numbered and enabled, every SERR# enable set, and bridge 3's memory window at reset.
+
+    With "no memory space" bridge 3's Memory Space Enable is clear, and with
+    "prefetchable at zero" its memory window is closed and its prefetchable
+    window covers 0 to FFFFFh instead.
+    """
+    assert case in WINDOW_CASES, case
+    env = await error_bench(dut, skip=((OPEN_BRIDGE, REG_MEM),))
+    for index in range(5):
+        await set_command(env, index, serr=True)
+        await set_bridge_control(env, index, serr=True)
+    if case == "no memory space":
+        command = (build.CMD_ALL & ~CMD_MEM_EN) | CMD_SERR
+        await write_register(env, OPEN_BRIDGE, REG_CMD_STATUS, command, first_be=0x3)
+    if case == "prefetchable at zero":
+        await write_register(env, OPEN_BRIDGE, REG_MEM, CLOSED_MEM)
+        for register in (REG_PREF, REG_PREF_BASE, REG_PREF_LIMIT):
+            await write_register(env, OPEN_BRIDGE, register, 0)
+    bridge = env.model.bridges[OPEN_BRIDGE]
+    assert bridge.in_memory_windows(0), f"bridge {OPEN_BRIDGE} claims no address 0 ({case})"
+    await settle(env)
+    return env
+
+
+async def expect_upstream(env, port, tlp, what):
+    """A message received on a downstream port leaves on port 0 unchanged, and nowhere else."""
+    outcome = await inject(env, port, tlp)
+    expect_outcome(outcome, "forward", egress=0, what=what)
+    await env.wait_until(lambda: outcome.expect not in env.model.pending[0], 3000, f"{what} on port 0")
+
+
+async def run_to_root(env, codes, targets=(0,)):
+    """Each message code from each source port, with each value of bytes 8 to 15."""
+    for target in targets:
+        for port in ROOT_SOURCES:
+            for code in codes:
+                tlp = build.message(MSG_RT_RC, code, build.endpoint_id(port), target)
+                await expect_upstream(env, port, tlp, f"message {code:#04x} from port {port}, bytes 8-15 {target:#x}")
+    await settle(env)
+    check_credits(env)
+    env.finish()
+
+
+ERR_CODES = (ERR_COR, ERR_NONFATAL, ERR_FATAL)
+# Bytes 8 to 15 in bridge 1's memory window and in bridge 3's prefetchable window
+WINDOW_TARGETS = (build.DOWNSTREAM[1]["mem"][0], build.DOWNSTREAM[3]["pref"][0] + 0x40)
+
+
+@cocotb.test()
+async def test_err_to_root_reset_window(dut):
+    """ERR_ messages from below go to port 0 while bridge 3's memory window is at reset (0 to FFFFFh)."""
+    env = await reset_window_bench(dut)
+    await run_to_root(env, ERR_CODES)
+
+
+@cocotb.test()
+async def test_err_to_root_no_memory_space(dut):
+    """ERR_ messages go to port 0 while bridge 3's window is at reset and its Memory Space Enable is clear."""
+    env = await reset_window_bench(dut, "no memory space")
+    await run_to_root(env, ERR_CODES)
+
+
+@cocotb.test()
+async def test_err_to_root_prefetchable_at_zero(dut):
+    """ERR_ messages go to port 0 while bridge 3's prefetchable window covers address 0."""
+    env = await reset_window_bench(dut, "prefetchable at zero")
+    await run_to_root(env, ERR_CODES)
+
+
+@cocotb.test()
+async def test_err_to_root_address_bytes(dut):
+    """ERR_ messages whose bytes 8 to 15 fall in a downstream window go to port 0."""
+    env = await reset_window_bench(dut)
+    await run_to_root(env, ERR_CODES, WINDOW_TARGETS)
 
 
 # -----------------------------------------------------------------------------

@@ -5,6 +5,7 @@
 import random
 
 import cocotb
+from cocotbext.pcie.core.utils import PcieId
 
 from model import tlp_build as build
 from model.broadcast import (
@@ -14,11 +15,14 @@ from model.bridge_regs import REG_DEV_CAP, REG_PMCSR
 from model.errors import DEV_NONFATAL, DEV_UR, ERR_NONFATAL, REG_CNT_FDROP, REG_CNT_UNSUPP
 from model.harness import check_credits, expect_outcome, inject, settle
 from model.tlp_fields import (
-    MSG_PM_PME, MSG_RT_BCAST, MSG_RT_GATH, MSG_RT_LOCAL, MSG_RT_RC, MSG_VENDOR_TYPE0, MSG_VENDOR_TYPE1,
+    MSG_PM_PME, MSG_RT_BCAST, MSG_RT_GATH, MSG_RT_ID, MSG_RT_LOCAL, MSG_RT_RC, MSG_VENDOR_TYPE0, MSG_VENDOR_TYPE1,
 )
 from tb.starve import CreditHold, tap_tx
 from tb.stream import CLS_P
-from test_err_report import check_messages, error_bench, read_register, set_reporting, write_register
+from test_err_report import (
+    WINDOW_TARGETS, check_messages, error_bench, read_register, reset_window_bench, run_to_root, set_reporting,
+    write_register,
+)
 
 # -----------------------------------------------------------------------------
 # Settings
@@ -334,6 +338,108 @@ async def test_pm_slot_power_captured(dut):
     for port in DOWN:
         await read_register(env, port, REG_DEV_CAP)
     await read_register(env, 0, REG_CNT_UNSUPP)
+    await settle(env)
+    check_credits(env)
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# Bytes 8 to 15 of messages not routed by address
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_pm_pme_reset_window(dut):
+    """PM_PME from below goes to port 0 while bridge 3's memory window is at reset (0 to FFFFFh)."""
+    env = await reset_window_bench(dut)
+    await run_to_root(env, (MSG_PM_PME,))
+
+
+@cocotb.test()
+async def test_pm_pme_no_memory_space(dut):
+    """PM_PME goes to port 0 while bridge 3's window is at reset and its Memory Space Enable is clear."""
+    env = await reset_window_bench(dut, "no memory space")
+    await run_to_root(env, (MSG_PM_PME,))
+
+
+@cocotb.test()
+async def test_pm_pme_prefetchable_at_zero(dut):
+    """PM_PME goes to port 0 while bridge 3's prefetchable window covers address 0."""
+    env = await reset_window_bench(dut, "prefetchable at zero")
+    await run_to_root(env, (MSG_PM_PME,))
+
+
+@cocotb.test()
+async def test_pm_pme_address_bytes(dut):
+    """PM_PME and a vendor-defined message to the root complex with bytes 8 to 15 in a window go to port 0."""
+    env = await reset_window_bench(dut)
+    await run_to_root(env, (MSG_PM_PME, MSG_VENDOR_TYPE0), WINDOW_TARGETS)
+
+
+def vendor_bytes(destination, vendor, low):
+    """Bytes 8 to 15 of a vendor-defined message: destination ID, vendor ID and four vendor bytes."""
+    return (int(destination) << 48) | (vendor << 32) | low
+
+
+def bus_id(bus):
+    return PcieId(bus, 0, 0)
+
+
+async def expect_everywhere(env, tlp, what):
+    """A broadcast from port 0 reaches every downstream port unchanged."""
+    before = {port: sum(1 for item in env.received(port) if item.data == tlp) for port in DOWN}
+    await inject(env, 0, tlp)
+    await env.wait_until(lambda: all(sum(1 for item in env.received(port) if item.data == tlp) > before[port]
+                                     for port in DOWN), ACK_LIMIT, f"{what} on every downstream port")
+
+
+@cocotb.test()
+async def test_pm_routes_reserved_bytes(dut):
+    """Messages routed by ID, broadcast, local or gathered keep their own routes when bytes 8 to 15 hit a window."""
+    env = await reset_window_bench(dut)
+
+    # Routed by ID: the destination bus decides, whatever the address the bytes would make
+    by_id = [
+        (2, vendor_bytes(bus_id(build.DOWNSTREAM[4]["sec"]), 0x1AB4, 0x8000_0040), 4),
+        (2, vendor_bytes(bus_id(0), 0x0004, 0x1000_0040), 0),         # 4_1000_0040h, bridge 3's prefetchable
+        (4, vendor_bytes(bus_id(build.DOWNSTREAM[1]["sec"]), 0x0000, 0x0000_0040), 1),
+        (1, vendor_bytes(bus_id(0x40), 0x1AB4, build.DOWNSTREAM[4]["mem"][0]), 0),
+        (0, vendor_bytes(bus_id(build.DOWNSTREAM[3]["sec"]), 0x1AB4, build.DOWNSTREAM[1]["mem"][0]), 3),
+        (0, vendor_bytes(bus_id(build.DOWNSTREAM[2]["sub"]), 0x0000, 0x0000_0100), 2),
+    ]
+    for index, (port, target, egress) in enumerate(by_id):
+        requester = build.RC_ID if port == 0 else build.endpoint_id(port)
+        data = bytes(range(4 * (index % 2)))
+        tlp = build.message(MSG_RT_ID, MSG_VENDOR_TYPE0, requester, target, data)
+        what = f"vendor message by ID from port {port}, bytes 8-15 {target:#018x}"
+        outcome = await inject(env, port, tlp)
+        expect_outcome(outcome, "forward", egress=egress, what=what)
+        await env.wait_until(lambda: outcome.expect not in env.model.pending[egress], 3000, f"{what} on port {egress}")
+
+    # Broadcast from the root complex, and the PME_TO_Ack messages gathered from below
+    acks = acks_sent(env)
+    broadcast = build.message(MSG_RT_BCAST, MSG_PME_TURN_OFF, build.RC_ID, build.DOWNSTREAM[2]["mem"][0])
+    await expect_everywhere(env, broadcast, "PME_Turn_Off with bytes 8-15 in bridge 2's window")
+    for port in DOWN:
+        target = 0x40 if port != 3 else build.DOWNSTREAM[1]["mem"][0]
+        ack = build.message(MSG_RT_GATH, MSG_PME_TO_ACK, build.endpoint_id(port), target)
+        expect_outcome(await inject(env, port, ack), "drop", what=f"PME_TO_Ack from port {port}, bytes {target:#x}")
+    await expect_one_ack(env, acks, "after PME_TO_Ack messages with bytes 8-15 in a window")
+    vendor = build.message(MSG_RT_BCAST, MSG_VENDOR_TYPE0, build.RC_ID, vendor_bytes(0, 0x1AB4, 0x40), bytes(8))
+    await expect_everywhere(env, vendor, "vendor-defined broadcast with bytes 12-15 in bridge 3's window")
+
+    # Local: terminated or served by the switch
+    nak = build.message(MSG_RT_LOCAL, MSG_PM_ASPM_NAK, build.RC_ID, build.DOWNSTREAM[2]["mem"][0])
+    expect_outcome(await inject(env, 0, nak), "drop", "pm_discard", what="PM_Active_State_Nak with bytes 8-15 set")
+    power = build.message(MSG_RT_LOCAL, MSG_SET_SLOT_PWR, build.RC_ID, build.DOWNSTREAM[4]["mem"][0],
+                          data=bytes([0x2A, 0x01, 0, 0]))
+    expect_outcome(await inject(env, 0, power), "drop", "pm_discard", what="Set_Slot_Power_Limit with bytes 8-15 set")
+    await read_register(env, 0, REG_DEV_CAP)
+    terminated = build.message(MSG_RT_LOCAL, MSG_VENDOR_TYPE1, build.endpoint_id(2), vendor_bytes(0, 0x1AB4, 0x40))
+    expect_outcome(await inject(env, 2, terminated), "drop", "vendor_local",
+                   what="vendor-defined Type 1 local message with bytes 12-15 in bridge 3's window")
+    for code in (MSG_ASSERT_INTA, MSG_ASSERT_INTA + 4):
+        intx = build.message(MSG_RT_LOCAL, code, build.endpoint_id(2), build.DOWNSTREAM[1]["mem"][0])
+        expect_outcome(await inject(env, 2, intx), "drop", "intx", what=f"INTx code {code:#x} with bytes 8-15 set")
+        await env.cycles(100)
     await settle(env)
     check_credits(env)
     env.finish()
