@@ -6,9 +6,11 @@ import cocotb
 from cocotbext.pcie.core.utils import PcieId
 
 from model import tlp_build as build
-from model.harness import check_credits, expect_outcome, inject, prove_port, settle, sync_limits
+from model.harness import (
+    check_credits, credit_report, expect_outcome, inject, last_outcome, prove_port, settle, sync_limits,
+)
 from model.errors import DEV_COR, DEV_FATAL, DEV_NONFATAL, DEV_UR, ST_DET_PARITY, ST_MASTER_PARITY
-from model.tlp_fields import decode
+from model.tlp_fields import CLS_NAMES, decode, summary
 from test_err_report import (
     REG_CNT_MALFORM, REG_CNT_UNSUPP, check_status, clear_status, error_bench, model_status, raise_event,
     read_register, set_bridge_control, set_command,
@@ -96,7 +98,7 @@ async def run_malformed(env, port, finish=True):
         if name == "payload above MPS" and port != 0:
             await widen_posted(env, port)
         sync_limits(env, [port])
-        outcome = await inject(env, port, tlp)
+        outcome = await (send_counted(env, port, tlp) if decode(tlp).kind == "prefix" else inject(env, port, tlp))
         try:
             expect_outcome(outcome, "drop", "malformed", what=f"port {port} {name}")
             await prove_port(env, port)
@@ -198,6 +200,124 @@ async def test_overflow_data(dut):
     await settle(env)
     check_credits(env)
     await prove_port(env, 3)
+    env.finish()
+
+
+# -----------------------------------------------------------------------------
+# TLP prefixes
+# -----------------------------------------------------------------------------
+PREFIXES      = (0x9100_0001, 0x9000_0000, 0x8E00_0000, 0x9E00_1234)  # PASID, TPH, local and end-end vendor
+RETURN_LIMIT  = 2000                             # cycles for a returned credit to reach the partner
+
+
+def with_prefixes(tlp, count):
+    for index in range(count):
+        tlp = build.with_prefix(tlp, PREFIXES[index])
+    return tlp
+
+
+async def send_counted(env, port, tlp, limit=5000):
+    """Send a TLP that the link partner charges to the class of the header behind its prefixes.
+
+    The partner's own gate gives a prefixed TLP no class, so its credits are
+    counted here, as a real transmitter would count them.
+    """
+    hdr = decode(tlp)
+    counter = env.ports[port].link.core_view[hdr.cls]
+    await env.wait_until(lambda: counter.covers(hdr.data_credits), limit,
+                         f"port {port} credits for {summary(tlp)}")
+    counter.consume(hdr.data_credits)
+    offer = env.send(port, tlp, gate=False)
+    await env.wait_until(lambda: offer.accepted >= 0, limit, f"port {port} to accept {summary(tlp)}")
+    return last_outcome(env, port)
+
+
+def window(env, port, cls):
+    return env.ports[port].link.core_view[cls].available()
+
+
+async def prefix_returned(env, port, tlp, what):
+    """A prefixed TLP is dropped as malformed and the partner's window of its class comes back.
+
+    Returns what went wrong, or an empty string.
+    """
+    cls = decode(tlp).cls
+    before = window(env, port, cls)
+    sync_limits(env, [port])
+    outcome = await send_counted(env, port, tlp)
+    expect_outcome(outcome, "drop", "malformed", what=what)
+
+    # Growth may add to the window meanwhile, so it must come back at least whole
+    start = env.cycle
+    while any(now < then for now, then in zip(window(env, port, cls), before)):
+        if env.cycle - start > RETURN_LIMIT:
+            return (f"port {port}: {what}: the partner's {CLS_NAMES[cls]} window is {window(env, port, cls)} "
+                    f"{RETURN_LIMIT} cycles after the drop, {before} before it; the core presents "
+                    f"{credit_report(env, port)}")
+        await env.cycles(1)
+    return ""
+
+
+async def expect_prefix_returned(env, port, tlp, what):
+    problem = await prefix_returned(env, port, tlp, what)
+    assert not problem, problem
+
+
+def prefix_cases(port, count):
+    """A one-dword write, a read and a one-dword completion from a port, each behind prefixes."""
+    address, requester = target(port)
+    cpl_to = build.endpoint_id(1) if port == 0 else build.RC_ID
+    return [
+        ("posted", with_prefixes(build.mem_write(address, bytes(4), requester, tag=0x61), count)),
+        ("non-posted", with_prefixes(build.mem_read(address, 4, requester, tag=0x62), count)),
+        ("completion", with_prefixes(build.completion(cpl_to, requester, 0x63, bytes(4)), count)),
+    ]
+
+
+@cocotb.test()
+async def test_prefix_credits_downstream(dut):
+    """A one-dword write behind a prefix on port 2 returns its credit, so the initial posted window of 1/32 reopens."""
+    env = await error_bench(dut)
+    port = 2
+    assert window(env, port, 0) == (1, 32), f"port {port} posted window {window(env, port, 0)} before the test"
+    address, requester = target(port)
+    write = with_prefixes(build.mem_write(address, bytes(4), requester, tag=0x60), 1)
+    await expect_prefix_returned(env, port, write, "one-dword write behind one prefix")
+    await read_register(env, port, REG_CNT_MALFORM)
+    await prove_port(env, port)
+    env.finish()
+
+
+@cocotb.test()
+async def test_prefix_credits_upstream(dut):
+    """A write, a read and a completion behind a prefix on port 0 each return their credits."""
+    env = await error_bench(dut)
+    problems = []
+    for kind, tlp in prefix_cases(0, 1):
+        problems.append(await prefix_returned(env, 0, tlp, f"{kind} TLP behind one prefix"))
+    problems = [problem for problem in problems if problem]
+    assert not problems, "\n".join(problems)
+    await read_register(env, 0, REG_CNT_MALFORM)
+    await prove_port(env, 0)
+    env.finish()
+
+
+@cocotb.test()
+async def test_prefix_credits_several(dut):
+    """One to four prefixes, which push the header into the second beat of a 128-bit port, on every port."""
+    env = await error_bench(dut)
+    plan = [(2, count) for count in (2, 3, 4)] + [(port, 4) for port in (1, 3, 4, 0)]
+    for port, count in plan:
+        for kind, tlp in prefix_cases(port, count):
+            await expect_prefix_returned(env, port, tlp, f"{kind} TLP behind {count} prefixes")
+        address, requester = target(port)
+        wide = with_prefixes(build.mem_write(address | 0x4_0000_0000, bytes(range(36)), requester, tag=0x64), count)
+        await expect_prefix_returned(env, port, wide, f"64-bit write of nine dwords behind {count} prefixes")
+        await prove_port(env, port)
+    for port in range(5):
+        await read_register(env, port, REG_CNT_MALFORM)
+    await settle(env)
+    check_credits(env)
     env.finish()
 
 
