@@ -10,6 +10,7 @@ import cocotb
 from model import bridge_regs as regs
 from model import tlp_build as build
 from model.harness import bring_up, check_credits, expect_outcome, inject, settle
+from model.tlp_fields import decode
 from tb.bench import raw_bench
 from tb.pcie import DEV_CTL_512
 
@@ -510,6 +511,74 @@ async def test_cfg_type1_bus_range(dut):
     for bus, action, egress in ((10, "ur", 0), (9, "forward", 4), (11, "ur", 0)):
         outcome = await inject(env, 0, build.cfg_read(bus, 0, 0, 0x00, tag=next(tags)))
         expect_outcome(outcome, action, egress=egress, what=f"Type 1 read to bus {bus}, bridge 4 buses 9-9")
+    await finish(env)
+
+
+# -----------------------------------------------------------------------------
+# Bus 0 before the upstream bridge has a secondary bus
+# -----------------------------------------------------------------------------
+UNNUMBERED = build.UP_BUS | 0 << 8 | 6 << 16     # primary 1, secondary 0, subordinate 6
+
+
+async def expect_answer(env, tlp, action, what):
+    """A configuration request on port 0 is answered as the model decides, and its completion leaves."""
+    outcome = await inject(env, 0, tlp)
+    expect_outcome(outcome, action, egress=0, what=what)
+    await env.wait_until(lambda: outcome.expect not in env.model.pending[0], 3000, f"completion of {what}")
+
+
+@cocotb.test()
+async def test_cfg_bus_zero_unnumbered(dut):
+    """Type 1 requests to bus 0 get UR from the upstream bridge while its Secondary Bus Number is 0."""
+    env = await raw_bench(dut, configure=False)
+    tags = itertools.count(0x30)
+    numbers = build.cfg_write(build.UP_BUS, 0, 0, regs.REG_BUS, UNNUMBERED, type1=False, tag=next(tags))
+    await expect_answer(env, numbers, "local", "Type 0 write of 00060001h to the upstream bridge's 18h")
+
+    cases = [
+        (build.cfg_read(0, 0, 0, regs.REG_ID, tag=next(tags)), "Type 1 read of bus 0 device 0 register 0"),
+        (build.cfg_write(0, 0, 0, regs.REG_BUS, 0x0005_0302, tag=next(tags)), "Type 1 write of bus 0 device 0 18h"),
+        (build.cfg_write(0, 0, 0, regs.REG_CMD_STATUS, build.CMD_ALL, tag=next(tags)),
+         "Type 1 write of bus 0 device 0 04h"),
+        (build.cfg_write(0, 0, 0, regs.REG_MEM, 0x80F0_8000, tag=next(tags)), "Type 1 write of bus 0 device 0 20h"),
+        (build.cfg_read(0, 3, 0, regs.REG_ID, tag=next(tags)), "Type 1 read of bus 0 device 3"),
+        (build.cfg_read(3, 0, 0, regs.REG_ID, tag=next(tags)), "Type 1 read of bus 3, inside the subordinate bus"),
+    ]
+    for tlp, what in cases:
+        await expect_answer(env, tlp, "ur", what)
+
+    # Numbered now, downstream bridge 1 still holds its reset values
+    numbered = UNNUMBERED | build.INTERNAL_BUS << 8
+    await expect_answer(env, build.cfg_write(build.UP_BUS, 0, 0, regs.REG_BUS, numbered, type1=False,
+                                             tag=next(tags)), "local", "upstream bridge numbered")
+    config = ConfigPort(env)
+    await config.read_all(bridges=(1,), registers=HEADER_REGS, what="after Type 1 writes to bus 0: ")
+    config.check("downstream bridge 1 after Type 1 writes to bus 0")
+    await finish(env)
+
+
+@cocotb.test()
+async def test_cfg_extended_tags(dut):
+    """Completions of configuration requests, UR completions included, carry the whole 10-bit tag."""
+    env = await bring_up_512(dut)
+    sub = build.DOWNSTREAM[4]["sub"]
+    cases = [
+        (build.cfg_read(build.UP_BUS, 0, 0, regs.REG_BUS, type1=False, tag=0x1A5), "local", "upstream read"),
+        (build.cfg_write(build.UP_BUS, 0, 0, regs.REG_HDR_TYPE, 0x10, type1=False, tag=0x25A, first_be=0x1),
+         "local", "upstream write"),
+        (build.cfg_read(build.INTERNAL_BUS, 1, 0, regs.REG_BUS, tag=0x3FF), "local", "bridge 2 read"),
+        (build.cfg_write(build.INTERNAL_BUS, 3, 0, regs.REG_HDR_TYPE, 0x20, tag=0x100, first_be=0x1),
+         "local", "bridge 4 write"),
+        (build.cfg_read(build.UP_BUS, 0, 3, regs.REG_ID, type1=False, tag=0x2C3), "ur", "Type 0 read of function 3"),
+        (build.cfg_read(build.INTERNAL_BUS, 5, 0, regs.REG_ID, tag=0x31C), "ur", "internal bus device 5 read"),
+        (build.cfg_write(sub + 1, 0, 0, regs.REG_ID, 0x1234, tag=0x2E1), "ur", "write above the subordinate bus"),
+    ]
+    for tlp, action, what in cases:
+        await expect_answer(env, tlp, action, f"{what}, tag {decode(tlp).tag:#05x}")
+
+    sent = sorted(decode(tlp).tag for tlp, _, _ in cases)
+    seen = sorted(decode(item.data).tag for item in env.received(0) if decode(item.data).tag >> 8)
+    assert seen == sent, f"completions carry tags {[hex(tag) for tag in seen]}, requests {[hex(tag) for tag in sent]}"
     await finish(env)
 
 
