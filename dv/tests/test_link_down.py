@@ -862,3 +862,39 @@ async def test_cx8_flush_behind_ingress(dut):
         await wait_up(env, 3)
         await env.drain(limit=20_000)
     await recover(env)
+
+
+# -----------------------------------------------------------------------------
+# Whole tags in the UR completions of a flush
+# -----------------------------------------------------------------------------
+@cocotb.test()
+async def test_flush_ur_extended_tags(dut):
+    """Reads queued for port 1 with Tag[9:8] set are answered at its link-down with their whole 10-bit tags."""
+    env = await flush_bench(dut, partner={1: {CLS_NP: (1, 0)}})
+    hold = hold_of(env, 1)
+    hold.add(CLS_NP)
+    base = mem_window(1)[0] + 0x2_0000
+    reads = [(2, 0x2A5), (2, 0x15A), (2, 0x3C3), (0, 0x1F0)]
+    for index, (port, tag) in enumerate(reads[:3]):
+        env.send(port, mem_read(base + 0x100 * index, 64, requester(port), tag))
+    await wait_sent(env, 1, 1)
+
+    # A read from port 0 queued behind them, once the first has left
+    port, tag = reads[3]
+    env.send(port, mem_read(base + 0x300, 64, requester(port), tag))
+    await env.cycles(200)
+    first = decode(env.received(1)[-1].data)
+    assert first.tag == reads[0][1], f"the read on port 1 carries tag {first.tag:#05x}, sent {reads[0][1]:#05x}"
+    queued = [item for item in env.model.pending[1] if item.cls == CLS_NP]
+    assert len(queued) == len(reads) - 1, f"{len(queued)} reads queued for port 1, expected {len(reads) - 1}"
+
+    await fall(env, 1, [Held(hold, CLS_NP)])
+    await wait_up(env, 1)
+    await settle(env)
+    for port in (0, 2):
+        wanted = sorted(tag for source, tag in reads[1:] if source == port)
+        seen = sorted(decode(item.data).tag for item in env.received(port)
+                      if decode(item.data).kind == "cpl" and decode(item.data).status == int(CplStatus.UR))
+        assert seen == wanted, (f"UR completions on port {port} carry tags {[hex(tag) for tag in seen]}, "
+                                f"the flushed reads {[hex(tag) for tag in wanted]}")
+    await recover(env, full_rate=False)
