@@ -156,7 +156,10 @@ Module                   Contents
                          reads back to back on every port under backpressure, each
                          answered exactly once. Poisoned writes and completions from
                          each port forwarded unchanged, with Detected Parity Error and,
-                         under Parity Error Response, Master Data Parity Error
+                         under Parity Error Response, Master Data Parity Error. A
+                         write, a read and a completion behind one to four TLP
+                         prefixes on every port, the partner counting the header
+                         behind them, each window back whole after the drop
 ``test_err_report``      ``ERR_COR``, ``ERR_NONFATAL`` and ``ERR_FATAL`` from the detecting bridge
                          for every event of the error table under every combination of
                          SERR# Enable and the reporting enables that decides the message,
@@ -173,7 +176,11 @@ Module                   Contents
                          flush counters zero without a link-down. Unsupported
                          configuration requests (absent functions and devices, buses
                          below no bridge, requests on ports 1 to 4) reported with
-                         ERR_COR and counted by the bridge of their ingress port
+                         ERR_COR and counted by the bridge of their ingress port.
+                         ``ERR_`` messages from ports 1, 2 and 4 reach port 0 while
+                         bridge 3's memory window is at reset, its Memory Space Enable
+                         is clear or its prefetchable window covers address 0, and
+                         with bytes 8 to 15 inside another bridge's window
 ``test_routing``         Memory, prefetchable (across 4 GB) and I/O windows at their
                          edges, inverse decode, peer to peer, own window, Command
                          enables, Type 1 conversion, completion routing, configuration
@@ -197,8 +204,10 @@ Module                   Contents
                          only), Max_Payload_Size changes on every port with TLPs at and
                          above the size, the write barrier for payload size and power
                          state, D3hot on each bridge for every route, Type 1 requests
-                         above a subordinate bus, and a memory window shrunk, moved and
-                         restored with writes and reads queued for it
+                         above a subordinate bus, Type 1 requests to bus 0 while the
+                         upstream bridge's secondary bus is 0, completions carrying
+                         10-bit tags, and a memory window shrunk, moved and restored
+                         with writes and reads queued for it
 ``test_targets``         First target, first target after a burst of one-dword writes,
                          idle latency in both directions and on the peer, read and
                          completion paths, InitFC values of every port
@@ -214,9 +223,10 @@ Module                   Contents
                          classes queued, a starved port whose link returns at once,
                          TLPs cut in mid-transmission and mid-reception, TLPs routed
                          0 to 12 cycles before the link falls, a link bounce with the
-                         posted window spent, and counterexamples 3 to 8 of the
-                         ordering models. Each ends with the flush counters read back
-                         and a run at port 0's full rate
+                         posted window spent, counterexamples 3 to 8 of the ordering
+                         models, and flushed reads with 10-bit tags answered with their
+                         whole tags. Each ends with the flush counters read back and a
+                         run at port 0's full rate
 ``test_reads``           Reads in every direction, 32- and 64-bit, 1 to 512 bytes,
                          completions split by the completer so that multi-completion
                          reads interleave across ports, with and without backpressure
@@ -298,7 +308,10 @@ Module                   Contents
                          4 counted in 10Ch and reported with ERR_NONFATAL, and a
                          vendor-defined Type 1 broadcast from below discarded without an
                          error. An upstream link-down during a gathering: no PME_TO_Ack
-                         for the later acks, and 54h back at 0
+                         for the later acks, and 54h back at 0. PM_PME to port 0 beside
+                         a memory window at reset, as for ``ERR_`` messages, and messages
+                         routed by ID, broadcast, local and gathered with bytes 8 to 15
+                         inside a window, each following its own rule
 ``test_hotplug``         Slot registers, slot outputs and Interrupt Line and Pin after
                          reset. Each slot event on every port without its enable, with
                          it, and with Hot-Plug Interrupt Enable, cleared by RW1C writes.
