@@ -113,9 +113,20 @@ class ConfigPort:
         return results
 
     async def read_all(self, bridges=BRIDGES, registers=ALL_REGS, what=""):
-        items = [(bridge, register, None, 0xF, f"{what}bridge {bridge} {register * 4:#05x}")
-                 for bridge in bridges for register in registers]
-        return await self.run(items)
+        """Read every register listed, the upstream bridge first.
+
+        The downstream bridges answer only on the internal bus, so an upstream
+        bridge whose Secondary Bus Number is 0 is numbered after its own reads.
+        """
+        def items(group):
+            return [(bridge, register, None, 0xF, f"{what}bridge {bridge} {register * 4:#05x}")
+                    for bridge in group for register in registers]
+
+        results = await self.run(items([bridge for bridge in bridges if bridge == 0]))
+        below = [bridge for bridge in bridges if bridge != 0]
+        if below and self.env.model.bridges[0].sec_bus == 0:
+            await self.write(0, regs.REG_BUS, build.UP_BUS | build.INTERNAL_BUS << 8 | build.SUB_BUS << 16)
+        return results + await self.run(items(below))
 
     async def write(self, bridge, register, value, first_be=0xF):
         await self.run([(bridge, register, value, first_be, f"bridge {bridge} {register * 4:#05x} write")])
