@@ -569,8 +569,9 @@ them, which is the first dword whose Fmt is not 100b, in whichever beat it
 lies. The Fmt and Type of that dword give the class and its Length gives the
 data credits. These credits are consumed and returned as for any other
 malformed TLP, or the TLP is a receiver overflow when they exceed the
-advertisement (section 4.1). A TLP that ends before that header, or whose
-header has a reserved Fmt or Type encoding, consumes no credits.
+advertisement (section 4.1). A TLP that ends before that header, and a TLP
+(prefixed or not) whose header has a reserved Fmt or Type encoding, has no
+class, so it consumes and returns no credits.
 
 Poisoned TLPs are forwarded unchanged and recorded in the status registers of
 the ingress port's bridge (section 10.1).

@@ -219,6 +219,18 @@ Module                   Contents
                          each followed by a TLP taken in the first link_up cycle.
                          Sticky flush counters kept by the upstream link-down and
                          cleared by a block reset
+``test_stale_link``      Link layers that keep ``link_up`` high for a random time after
+                         ``link_enable`` falls while their partners keep offering TLPs
+                         and UpdateFCs: an upstream link-down in mid-traffic (downstream
+                         links 9 to 120 cycles late), a block reset (every link 12 to
+                         150 cycles late, port 0 included), and Link Disable of each
+                         downstream bridge (1 to 4 cycles late). Every cycle
+                         ``rx_ready``, ``tx_valid`` and ``updfc_req`` of a stale or
+                         disabled port are low, no partner limit goes backwards, the
+                         late fall of port 0 resets nothing, and a TLP offered in the
+                         first ``link_up`` cycle after each reset is taken in that
+                         cycle or the next. All traffic afterwards passes the
+                         scoreboards
 ``test_link_down``       Surprise link-down of every downstream port with all three
                          classes queued, a starved port whose link returns at once,
                          TLPs cut in mid-transmission and mid-reception, TLPs routed
