@@ -814,8 +814,13 @@ narrowed to the quickest test that kills the row.
 
 The area and timing restructure, the configuration capabilities and the
 rewritten flow-control growth logic removed the lines of earlier rows, which
-left the table. The latest draw (``python3 mutants/draw.py``) added M53 to M55
-in the port services and configuration units, which had no row. Rows whose
+left the table. A draw (``python3 mutants/draw.py``) added M53 to M55 in the
+port services and configuration units, which had no row. The bus 0
+configuration fix removed the line of M36 and the 10-bit completion tag
+removed that of M50, and the latest draw added M56 in the configuration unit
+and M57 in the port services. No test killed M57 until
+``test_slot_power_merge_while_queued`` was added to the port services unit
+testbench. Rows whose
 lines moved into submodules or were reformatted follow their lines there with
 the same fault.
 
@@ -827,15 +832,15 @@ The table contains the following rows per unit.
 =============== ==== ======= ==== ================================================
 Unit            Rows Control Data Row IDs
 =============== ==== ======= ==== ================================================
-``csw_ingress``    5       4    1 M03, M10, M30, M34, M36
+``csw_ingress``    4       3    1 M03, M10, M30, M34
 ``csw_store``      5       5    0 M09, M12, M16, M31, M33
 ``csw_queue``      4       1    3 M32, M35, M45, M52
 ``csw_fc``         3       2    1 M06, M22, M38
 ``csw_egress``     4       0    4 M26, M27, M37, M42
-``csw_err``        4       2    2 M44, M49, M50, M51
+``csw_err``        3       2    1 M44, M49, M51
 ``csw_rst``        2       0    2 M47, M48
-``csw_svc``        2       1    1 M53, M55
-``csw_cfg``        1       0    1 M54
+``csw_svc``        3       1    2 M53, M55, M57
+``csw_cfg``        2       1    1 M54, M56
 Total             30      15   15
 =============== ==== ======= ==== ================================================
 
@@ -859,8 +864,8 @@ has a read pending in the first cycle after any reset and no test can observe
 the change. It is waived with that reason and is not proved equivalent.
 
 The rows of the core reset (M47, M48) run ``test_reset_enable_timing`` of the
-top level, because the reset unit has no testbench of its own. The rows of
-the local writer (M50, M51) run its cases in the configuration unit test.
+top level, because the reset unit has no testbench of its own. The row of
+the local writer (M51) runs its cases in the configuration unit test.
 
 7. Coverage
 ===========

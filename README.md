@@ -83,7 +83,10 @@ The following is built and tested.
   completion ordered behind the earlier posted TLPs of the flushed port, and
   link-enable stays low until every TLP of the old link has left, so the new
   link starts from InitFC alone. The upstream link going down resets the core
-  except the sticky registers and requests a hot reset of ports 1 to 4.
+  except the sticky registers and requests a hot reset of ports 1 to 4. A
+  `link_up` still high after a reset belongs to the old link and is ignored
+  until the link layer has dropped it, and Link Disable closes the port's
+  streams in the cycle `link_enable` falls.
 - Port services (`csw_svc`): with `HOTPLUG_EN=1`, the slot capability,
   control and status registers of the four downstream bridges, synchronized
   slot inputs (attention button, presence detect, MRL sensor, power fault),
