@@ -1747,16 +1747,17 @@ in the following table.
 ================ ======= ====== ====== ==============================================
 Unit             Budget  Cells  Flops  Largest parts
 ================ ======= ====== ====== ==============================================
-``csw_ingress``  10,000  26,050 6,961  Three decoders (about 8,000), with one
+``csw_ingress``  10,000  27,061 6,971  Three decoders (about 8,000), with one
                                        window comparator set of about 420 cells
                                        per reachable bridge, four on port 0 and
                                        five on each pair; cell buffers sized by
                                        cycle (3,274 flops); slot tables; pipeline
-                                       occupancy
+                                       occupancy; the prefix header search
+                                       (about 1,000)
 ``csw_store``    10,000  10,597 618    The read and write multiplexers of four
                                        banks, the free-list staging, the pair
                                        picks
-``csw_egress``   7,500   10,877 4,398  Two 256-bit skid cells and the output
+``csw_egress``   7,500   10,885 4,406  Two 256-bit skid cells and the output
                                        register on every port; request header
                                        fields held for the flush's UR completion
 ``csw_queue``    4,000   6,714  1,864  Whole head descriptors (900 flops), posted
@@ -1767,37 +1768,39 @@ Unit             Budget  Cells  Flops  Largest parts
                                        judged for eight classes at once, share
                                        and reclaim (about 2,000); receive
                                        occupancy for the flush
-``csw_cfg``      5,500   4,603  1,259  Five Type 1 headers with the PM, PCI
+``csw_cfg``      5,500   4,605  1,261  Five Type 1 headers with the PM, PCI
                                        Express and vendor-specific capabilities,
                                        one offset decode
-``csw_err``      1,500   2,303  372    Local writer (about 980, mostly the header
+``csw_err``      1,500   2,321  372    Local writer (about 980, mostly the header
                                        built from the chosen source), 18 sticky
                                        16-bit counters (about 830), flush
                                        sequencing
-``csw_rst``      \-      22     5      Core reset hold
+``csw_rst``      \-      52     10     Core reset hold, stale links
 ``csw_svc``      2,500   1,227  191    Four slot blocks with synchronizers, INTx
                                        wires, message choice (75 cells and 24
                                        flops in the minimum build)
-Top glue         \-      60     0      Broadcast and local return decode
-Total            45,000  70,307 16,976
+Top glue         \-      70     0      Broadcast and local return decode,
+                                       partner reports of stale links
+Total            45,000  71,386 17,001
 ================ ======= ====== ====== ==============================================
 
-The minimum build counts 68,880 cells and 16,773 flops in the same count.
+The minimum build counts 69,959 cells and 16,798 flops in the same count.
 The release budget of 14,000 flops (planned as the largest lever on the flat
-count) is missed by about 3,000. The design held 18,782 flops in the same
+count) is missed by 3,001. The design held 18,782 flops in the same
 count before this release's changes. The read path without the store's
 return register removed about 1,670 flops in the store and the egress, and
 the other units about 150 more in all. The ingress cell buffers could not be cut (section 3.1),
 and pooling each pair's buffers and slot tables, about 1,400 flops, is the
 largest change left.
 
-The flat figure of ``make synth`` for the default build is 116,743
+The flat figure of ``make synth`` for the default build is 119,184
 standard cells with 4 fakeram7_256x256 and 16 fakeram7_256x32 macros, and
-115,974 for the minimum build, whose hot-plug and INTx logic is gone after
+115,845 for the minimum build, whose hot-plug and INTx logic is gone after
 flattening. Both miss the target. The restructure took the design from
 158,390 cells in the same hierarchical count, and this release's changes
-took it from 73,629 to 70,278. The count is now 70,307, after the fixes
-that the gate-level checks found (verification plan, section 9.4). The ingress misses by the most. Its three
+took it from 73,629 to 70,278. The count is now 71,386, after the fixes
+that the gate-level checks found (verification plan, section 9.4) and those
+of the stale link, message routing, prefix credits and completion tags. The ingress misses by the most. Its three
 decoders compare the windows of four or five bridges at full width in each
 TLP's decode, and its cell buffers hold the flops that the registered ready
 and the link rates need. Sharing one decoder per pair of downstream ports
@@ -1828,13 +1831,13 @@ cell RAM and the egress: the path is the macro's clock to output (0.22 ns), a
 4:1 bank multiplexer selected by a flop, and the multiplexers in front of the
 egress output register and skid cells, whose enables come from flops and
 ``i_tx_ready``. The worst setup slack at the slow corner after floorplan is
-+253 ps in the default build and +225 ps in the minimum build
++192 ps in the default build and +208 ps in the minimum build
 (``make synth``). Hold is not checked before the clock tree is built. The
 first synthesis of this release missed by 4.5 ps on a path from the
 ``link_up`` input through the growth judgement of flow control to its step
 registers, and the judgement now uses the link state registered one cycle
-earlier (section 5). The flow keeps 16,847 flops in the default build and
-16,640 in the minimum build.
+earlier (section 5). The flow keeps 16,872 flops in the default build and
+16,665 in the minimum build.
 
 11. Port Services
 =================

@@ -236,13 +236,13 @@ test figures are from seed 1.
 | Random traffic, seeds 1 to 22 per build                   | pass          | 20 of 22 pass in each build; seeds 12 and 20 stop at time 0 (see known issues) | `make test TESTS=test_random SEED=n` |
 | Ordering message model                                    | pass          | pass, 2,800,318 states (not rerun after the latest RTL changes) | `make model` |
 | Ordering pipeline model                                   | pass          | pass, 1,455,186 states (not rerun after the latest RTL changes) | `make model` |
-| Cells per unit, hierarchical count, default build         | under 45,000 in all | 70,307 (table below) | `make size` |
-| Same, minimum build                                       | 15% below default | 68,880 (2.0% smaller), 16,773 flops | `make size` |
-| Flops, default build                                      | 14,000        | 16,976                   | `make size`   |
-| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 116,743 | `make synth` |
-| Standard cells, minimum build                             | 15% below default | 115,974 (0.7% smaller) | `make synth` |
-| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +253 ps | `make synth` |
-| Same, minimum build                                       | 0 ps or more  | +225 ps                  | `make synth`  |
+| Cells per unit, hierarchical count, default build         | under 45,000 in all | 71,386 (table below) | `make size` |
+| Same, minimum build                                       | 15% below default | 69,959 (2.0% smaller), 16,798 flops | `make size` |
+| Flops, default build                                      | 14,000        | 17,001                   | `make size`   |
+| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 119,184 | `make synth` |
+| Standard cells, minimum build                             | 15% below default | 115,845 (2.8% smaller) | `make synth` |
+| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +192 ps | `make synth` |
+| Same, minimum build                                       | 0 ps or more  | +208 ps                  | `make synth`  |
 | Layout of every unit alone at 600 MHz: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of 11 pass; `csw_fc` misses setup by 330 ps and `csw_store` by 168 ps (layout table below) | `make pnr` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every output | 76 of 76 known in the 2,000 cycles after reset | `make gate-reset` |
 | Synthesized netlist, posted writes end to end on all five ports with the scoreboards | pass | pass, 649 TLPs in 15,140 cycles | `make gate-test` |
@@ -250,23 +250,23 @@ test figures are from seed 1.
 The hierarchical count of `make size` per unit is listed in the following
 table against the unit's share of the area target (design specification,
 section 10). The minimum build differs in `csw_svc` (75 cells, 24 flops) and
-`csw_cfg` (4,328 cells, 1,223 flops).
+`csw_cfg` (4,330 cells, 1,225 flops).
 
 | Unit          | Share   | Cells  | Flops  |
 |---------------|---------|--------|--------|
-| `csw_ingress` | 10,000  | 26,050 | 6,961  |
+| `csw_ingress` | 10,000  | 27,061 | 6,971  |
 | `csw_store`   | 10,000  | 10,597 | 618    |
-| `csw_egress`  | 7,500   | 10,877 | 4,398  |
+| `csw_egress`  | 7,500   | 10,885 | 4,406  |
 | `csw_queue`   | 4,000   | 6,714  | 1,864  |
 | `csw_fc`      | 3,000   | 7,854  | 1,308  |
-| `csw_cfg`     | 5,500   | 4,603  | 1,259  |
-| `csw_err`     | 1,500   | 2,303  | 372    |
-| `csw_rst`     | -       | 22     | 5      |
+| `csw_cfg`     | 5,500   | 4,605  | 1,261  |
+| `csw_err`     | 1,500   | 2,321  | 372    |
+| `csw_rst`     | -       | 52     | 10     |
 | `csw_svc`     | 2,500   | 1,227  | 191    |
-| Top glue      | -       | 60     | 0      |
-| Total         | 45,000  | 70,307 | 16,976 |
+| Top glue      | -       | 70     | 0      |
+| Total         | 45,000  | 71,386 | 17,001 |
 
-The default build maps to about 117,000 ASAP7 cells, more than one machine
+The default build maps to about 119,000 ASAP7 cells, more than one machine
 here can route (60,000 cells take about 18 GB), so `make pnr` lays out every
 unit of the default build alone, each distinct parameter set once, with its
 macros, from `syn/config.mk` and `syn/constraints.sdc`. Every port of a unit
@@ -304,9 +304,9 @@ corruption or a hang.
 - `make pnr` fails for `csw_fc` (setup -330 ps) and `csw_store` (-168 ps), because flow control judges growth from a credit return in the cycle it arrives and the store grants in the cycle of the request, so those paths cross units in one cycle and do not fit the 30% port budgets; registering them is an RTL change not made yet, and only one layout attempt was run.
 - `csw_store`'s macro placement ran for over 30 minutes twice on a loaded machine before it was stopped.
 - Store of 32 KiB, not 16 KiB: the two throughput targets need about 760 cells of 32 bytes over the 240-cycle credit loop (design review record, DR-12).
-- Area: 70,307 cells (`make size`) and 116,743 standard cells (`make synth`) against 45,000, because three full-width window decoders, the cell buffers the link rates need, two skid cells per egress and 40-bit partner counters exceed their shares (design specification, section 10).
-- Flops: 16,976 against the release budget of 14,000 (`make size`), for the same reasons; pooling each pair's cell buffers and slot tables (about 1,400 flops) is the largest lever left.
-- Minimum build 2.0% smaller (`make size`) and 0.7% (`make synth`) against 15%, because the hot-plug and INTx logic it removes is only about 1,400 cells (DR-13).
+- Area: 71,386 cells (`make size`) and 119,184 standard cells (`make synth`) against 45,000, because three full-width window decoders, the cell buffers the link rates need, two skid cells per egress and 40-bit partner counters exceed their shares (design specification, section 10).
+- Flops: 17,001 against the release budget of 14,000 (`make size`), for the same reasons; pooling each pair's cell buffers and slot tables (about 1,400 flops) is the largest lever left.
+- Minimum build 2.0% smaller (`make size`) and 2.8% (`make synth`) against 15%, because the hot-plug and INTx logic it removes is only about 1,400 cells (DR-13).
 - Both ports of a pair offering one-beat TLPs back to back are taken at 0.056 writes or 0.032 reads per cycle against 0.9 (`test_pair_rate_*`, listed failures), because the downstream credit windows over the credit loop set the rate.
 - Port 0 writing at full rate to both ports of one pair stalls for posted credits for 6 and 18 cycles in 30,000 at seeds 2 and 4 (0 at seed 1), because gaps inside TLPs on the pair lengthen the credit loop.
 - A broadcast waiting for the replication reserve holds port 0 while a port holding an earlier copy withholds posted credits, because copies are ordered as posted TLPs of port 0 (interface specification, section 11.6).
