@@ -2083,21 +2083,27 @@ sum of the flow's steps with three cores on a shared machine, and memory is
 the peak of any one step. The rows of ``csw_fc`` and ``csw_store`` give the
 figures of the last stage reported before the run was stopped, after global
 routing for ``csw_fc`` and after synthesis for ``csw_store``, whose macro
-placement had run for over 30 minutes.
+placement had run for over 30 minutes. The rows of ``csw_rst``, ``csw_err``,
+``csw_cfg`` and both egress and ingress layouts are from the RTL with the
+stale link, the message routing, the prefix credits and the 10-bit completion
+tags, laid out while up to five layouts, a synthesis and simulations shared
+eight cores, which lengthened their run times. The RTL of ``csw_svc``,
+``csw_fc``, ``csw_queue`` and ``csw_store`` did not change, and their rows are
+from the earlier runs.
 
 ==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== =================
 Target               Cells  Macros Core um2 Util. Setup ps Hold ps  DRC Unrouted Time   Memory Result
 ==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== =================
-``pnr-rst``          47     0      7        0.64  +572.8   +13.4 BC 0   0        2 min  0.9 GB pass
+``pnr-rst``          101    0      15       0.62  +534.8   +11.3 BC 0   0        5 min  0.9 GB pass
 ``pnr-svc``          1,693  0      417      0.47  +456.7   +3.3 BC  0   0        10 min 3.3 GB pass
-``pnr-err``          4,462  0      1,006    0.48  +217.9   +0.0 WC  0   0        18 min 2.2 GB pass
-``pnr-cfg``          10,831 0      2,901    0.45  +195.8   +8.5 BC  0   0        23 min 4.0 GB pass
+``pnr-err``          4,508  0      1,006    0.48  +258.0   +0.0 WC  0   0        34 min 3.2 GB pass
+``pnr-cfg``          10,787 0      2,875    0.45  +135.9   +9.3 BC  0   0        79 min 4.0 GB pass
 ``pnr-fc``           11,991 0      3,442    0.43  -330.2   +6.4     \-  \-       \-     \-     fail (route)
 ``pnr-queue``        16,245 8      10,946   0.42  +74.3    +1.7 BC  0   0        27 min 6.1 GB pass
 ``pnr-store``        19,924 12     39,661   0.40  -167.9   \-       \-  \-       \-     \-     fail (synthesis)
-``pnr-egress_up``    5,544  0      1,698    0.45  +104.6   +7.0 BC  0   0        16 min 2.6 GB pass
-``pnr-egress_dn``    5,680  0      1,647    0.44  +78.8    +11.8 BC 0   0        23 min 2.6 GB pass
-``pnr-ingress_up``   12,758 0      3,697    0.44  +243.1   +0.8 BC  0   0        20 min 4.6 GB pass
+``pnr-egress_up``    5,577  0      1,715    0.44  +105.8   +8.3 BC  0   0        39 min 2.6 GB pass
+``pnr-egress_dn``    5,699  0      1,651    0.44  +57.2    +5.4 BC  0   0        36 min 2.6 GB pass
+``pnr-ingress_up``   12,872 0      3,730    0.44  +56.3    +3.8 BC  0   0        86 min 4.5 GB pass
 ``pnr-ingress_pair`` 19,247 0      5,769    0.43  +67.5    +13.2 BC 0   0        57 min 6.3 GB pass
 ==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== =================
 

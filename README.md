@@ -279,14 +279,14 @@ named.
 
 | Target             | Cells  | Macros | Setup    | Hold         | DRC, unrouted | Result |
 |--------------------|--------|--------|----------|--------------|---------------|--------|
-| `pnr-rst`          | 47     | 0      | +572.8 ps | +13.4 ps BC | 0, 0          | pass   |
+| `pnr-rst`          | 101    | 0      | +534.8 ps | +11.3 ps BC | 0, 0          | pass   |
 | `pnr-svc`          | 1,693  | 0      | +456.7 ps | +3.3 ps BC  | 0, 0          | pass   |
-| `pnr-err`          | 4,462  | 0      | +217.9 ps | +0.0 ps WC  | 0, 0          | pass   |
-| `pnr-cfg`          | 10,831 | 0      | +195.8 ps | +8.5 ps BC  | 0, 0          | pass   |
+| `pnr-err`          | 4,508  | 0      | +258.0 ps | +0.0 ps WC  | 0, 0          | pass   |
+| `pnr-cfg`          | 10,787 | 0      | +135.9 ps | +9.3 ps BC  | 0, 0          | pass   |
 | `pnr-queue`        | 16,245 | 8      | +74.3 ps  | +1.7 ps BC  | 0, 0          | pass   |
-| `pnr-egress_up`    | 5,544  | 0      | +104.6 ps | +7.0 ps BC  | 0, 0          | pass   |
-| `pnr-egress_dn`    | 5,680  | 0      | +78.8 ps  | +11.8 ps BC | 0, 0          | pass   |
-| `pnr-ingress_up`   | 12,758 | 0      | +243.1 ps | +0.8 ps BC  | 0, 0          | pass   |
+| `pnr-egress_up`    | 5,577  | 0      | +105.8 ps | +8.3 ps BC  | 0, 0          | pass   |
+| `pnr-egress_dn`    | 5,699  | 0      | +57.2 ps  | +5.4 ps BC  | 0, 0          | pass   |
+| `pnr-ingress_up`   | 12,872 | 0      | +56.3 ps  | +3.8 ps BC  | 0, 0          | pass   |
 | `pnr-ingress_pair` | 19,247 | 0      | +67.5 ps  | +13.2 ps BC | 0, 0          | pass   |
 | `pnr-fc`           | 11,991 | 0      | -330.2 ps | +6.4 ps     | not reached   | fail, stopped in routing |
 | `pnr-store`        | 19,924 | 12     | -167.9 ps | not reached | not reached   | fail, stopped in macro placement |
