@@ -966,17 +966,15 @@ Length, which saturates the ingress dword count, by
 -----------
 
 The figures below were printed by ``make coverage`` in ``.ci/run`` on a clean
-clone with seed 1: the whole default suite (25 top-level modules with the
+clone with seed 1: the whole default suite (27 top-level modules, with the
 four known failures of ``dv/known_failures.txt`` as expected failures, and
-103 unit testbench and model cases) and the four modules of
-``make test-minimum``, merged. The report was then run again on the same
-data with the exclusion of the ordering property helper added (section 7.1).
-The figures are listed in the following table.
+108 unit testbench and model cases) and the four modules of
+``make test-minimum``, merged. The figures are listed in the following table.
 
 ============== ================= =================
 Unit           Lines             Branches
 ============== ================= =================
-csw_ingress    741/741   100.0%  276/276   100.0%
+csw_ingress    788/788   100.0%  284/284   100.0%
 csw_store      384/384   100.0%  152/152   100.0%
 csw_queue      373/373   100.0%  120/120   100.0%
 csw_fc         269/269   100.0%  104/104   100.0%
@@ -984,20 +982,20 @@ csw_egress     275/275   100.0%  136/136   100.0%
 csw_cfg        132/132   100.0%   54/54    100.0%
 csw_err        269/269   100.0%  106/106   100.0%
 csw_svc        181/181   100.0%   46/46    100.0%
-csw_rst         17/17    100.0%    6/6     100.0%
+csw_rst         22/22    100.0%    8/8     100.0%
 csw_pkg          4/4     100.0%    0/0        --
 csw_ram_sp       9/9     100.0%    4/4     100.0%
 csw_sync         7/7     100.0%    2/2     100.0%
-Total          2661/2661 100.0%  1006/1006 100.0%
+Total          2713/2713 100.0%  1016/1016 100.0%
 ============== ================= =================
 
 ``csw_top`` holds only instances and continuous assignments, which carry no
 line points in Verilator. The report excluded 104 line points and 26 branch
 points, each listed with its reason in ``dv/coverage/exclusions.txt``. Every
 one of the 63 cover points of section 7.2 was hit. The fewest hits were one
-for ``c_reset_hot_reset``, two for ``c_down_p3_cpl``, four for
-``c_down_p1_cpl`` and five for ``c_reset_up_link_down``, so these depend on the timing of the reset and
-link-down tests under their random delays.
+for ``c_reset_hot_reset``, two for ``c_down_p3_cpl``, three for
+``c_down_p1_cpl`` and five for ``c_down_p4_cpl``, so these depend on the
+timing of the reset and link-down tests under their random delays.
 
 8. Formal Proofs
 ================

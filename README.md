@@ -228,7 +228,7 @@ test figures are from seed 1.
 | Both ports of a pair offering their whole windows at once, TLPs taken per cycle | 0.9 | 1.05 | `make test` |
 | Both ports of a pair offering one-beat TLPs for 5,000 cycles, TLPs taken per cycle | 0.9 | 0.056 (writes), 0.032 (reads), listed known failures | `make test` |
 | Mutants killed                                            | 30, at most 2 waived | 28 of 30 killed, 1 proved equivalent (M06), 1 waived (M52) | `make mutants` |
-| Line and branch coverage of both builds' tests, RTL as a whole | 90% each | 100% of 2,661 lines and 1,006 branches after 104 line and 26 branch points excluded with reasons | `make coverage` |
+| Line and branch coverage of both builds' tests, RTL as a whole | 90% each | 100% of 2,713 lines and 1,016 branches after 104 line and 26 branch points excluded with reasons | `make coverage` |
 | Cover points of the verification plan hit                 | every one     | 63 of 63                 | `make coverage` |
 | Store cell conservation and exclusive ownership, 2 ports, 4 cells | proved | proved without a bound (abc pdr); 8 cells bounded at 14 cycles | `make formal` |
 | Queue ordering, 2 ports, 4 cells                          | proved        | bounded at 9 cycles (see known issues) | `make formal` |
