@@ -2091,21 +2091,21 @@ eight cores, which lengthened their run times. The RTL of ``csw_svc``,
 ``csw_fc``, ``csw_queue`` and ``csw_store`` did not change, and their rows are
 from the earlier runs.
 
-==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== =================
-Target               Cells  Macros Core um2 Util. Setup ps Hold ps  DRC Unrouted Time   Memory Result
-==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== =================
-``pnr-rst``          101    0      15       0.62  +534.8   +11.3 BC 0   0        5 min  0.9 GB pass
-``pnr-svc``          1,693  0      417      0.47  +456.7   +3.3 BC  0   0        10 min 3.3 GB pass
-``pnr-err``          4,508  0      1,006    0.48  +258.0   +0.0 WC  0   0        34 min 3.2 GB pass
-``pnr-cfg``          10,787 0      2,875    0.45  +135.9   +9.3 BC  0   0        79 min 4.0 GB pass
-``pnr-fc``           11,991 0      3,442    0.43  -330.2   +6.4     \-  \-       \-     \-     fail (route)
-``pnr-queue``        16,245 8      10,946   0.42  +74.3    +1.7 BC  0   0        27 min 6.1 GB pass
-``pnr-store``        19,924 12     39,661   0.40  -167.9   \-       \-  \-       \-     \-     fail (synthesis)
-``pnr-egress_up``    5,577  0      1,715    0.44  +105.8   +8.3 BC  0   0        39 min 2.6 GB pass
-``pnr-egress_dn``    5,699  0      1,651    0.44  +57.2    +5.4 BC  0   0        36 min 2.6 GB pass
-``pnr-ingress_up``   12,872 0      3,730    0.44  +56.3    +3.8 BC  0   0        86 min 4.5 GB pass
-``pnr-ingress_pair`` 19,247 0      5,769    0.43  +67.5    +13.2 BC 0   0        57 min 6.3 GB pass
-==================== ====== ====== ======== ===== ======== ======== === ======== ====== ====== =================
+==================== ====== ====== ======== ===== ======== ======== === ======== ======= ====== =================
+Target               Cells  Macros Core um2 Util. Setup ps Hold ps  DRC Unrouted Time    Memory Result
+==================== ====== ====== ======== ===== ======== ======== === ======== ======= ====== =================
+``pnr-rst``          101    0      15       0.62  +534.8   +11.3 BC 0   0        5 min   0.9 GB pass
+``pnr-svc``          1,693  0      417      0.47  +456.7   +3.3 BC  0   0        10 min  3.3 GB pass
+``pnr-err``          4,508  0      1,006    0.48  +258.0   +0.0 WC  0   0        34 min  3.2 GB pass
+``pnr-cfg``          10,787 0      2,875    0.45  +135.9   +9.3 BC  0   0        79 min  4.0 GB pass
+``pnr-fc``           11,991 0      3,442    0.43  -330.2   +6.4     \-  \-       \-      \-     fail (route)
+``pnr-queue``        16,245 8      10,946   0.42  +74.3    +1.7 BC  0   0        27 min  6.1 GB pass
+``pnr-store``        19,924 12     39,661   0.40  -167.9   \-       \-  \-       \-      \-     fail (synthesis)
+``pnr-egress_up``    5,577  0      1,715    0.44  +105.8   +8.3 BC  0   0        39 min  2.6 GB pass
+``pnr-egress_dn``    5,699  0      1,651    0.44  +57.2    +5.4 BC  0   0        36 min  2.6 GB pass
+``pnr-ingress_up``   12,872 0      3,730    0.44  +56.3    +3.8 BC  0   0        86 min  4.5 GB pass
+``pnr-ingress_pair`` 19,229 0      5,764    0.43  +59.1    +14.6 BC 0   0        106 min 6.3 GB pass
+==================== ====== ====== ======== ===== ======== ======== === ======== ======= ====== =================
 
 Nine layouts pass. Two units miss setup on paths that run from an input to
 an output, or from an input through deep logic to a flop, which the 30% port

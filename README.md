@@ -287,7 +287,7 @@ named.
 | `pnr-egress_up`    | 5,577  | 0      | +105.8 ps | +8.3 ps BC  | 0, 0          | pass   |
 | `pnr-egress_dn`    | 5,699  | 0      | +57.2 ps  | +5.4 ps BC  | 0, 0          | pass   |
 | `pnr-ingress_up`   | 12,872 | 0      | +56.3 ps  | +3.8 ps BC  | 0, 0          | pass   |
-| `pnr-ingress_pair` | 19,247 | 0      | +67.5 ps  | +13.2 ps BC | 0, 0          | pass   |
+| `pnr-ingress_pair` | 19,229 | 0      | +59.1 ps  | +14.6 ps BC | 0, 0          | pass   |
 | `pnr-fc`           | 11,991 | 0      | -330.2 ps | +6.4 ps     | not reached   | fail, stopped in routing |
 | `pnr-store`        | 19,924 | 12     | -167.9 ps | not reached | not reached   | fail, stopped in macro placement |
 
