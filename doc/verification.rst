@@ -844,15 +844,13 @@ Unit            Rows Control Data Row IDs
 Total             30      15   15
 =============== ==== ======= ==== ================================================
 
-The last run of ``make mutants`` killed 28 rows, proved M06 equivalent and
-left M52 surviving under its waiver, so the target passed. It ran with
-``JOBS=3`` on a shared machine at a load average of 15 to 25, took 1,216 s,
-and its rows took 3,357 s together. The top-level rows (M47, M48) reused a
-top-level build from an earlier run there, and took 143 s each when run again
-from a clean build (``bash mutants/run.sh M47 M48``). Each row builds one Verilator model
-and runs its simulation, so the build dominates its time. The time of the
-target with the default ``JOBS=8`` on an unloaded 8-core machine was not
-measured.
+The last run of ``make mutants``, in ``.ci/run`` on a clean clone of the
+corrected RTL, killed 28 rows, proved M06 equivalent and left M52 surviving
+under its waiver, so the target passed. It ran with the default ``JOBS=8`` on
+a machine shared with layouts, a gate-level simulation and random traffic
+runs, took 830 s, and its rows took 3,685 s together. Each row builds one
+Verilator model and runs its simulation, so the build dominates its time.
+The time of the target on an unloaded 8-core machine was not measured.
 
 M06 loads the UpdateFC spacing counter with ``GAP - 2`` instead of
 ``GAP - 1`` at reset and link-down. It is proved equivalent by a k-induction

@@ -313,11 +313,15 @@ corruption or a hang.
 - Credit growth meets its deadline for link loops up to about 280 cycles, and completion steps grown for reads that have ended are never taken back, because reclaim needs returns (design specification, section 12).
 - A request from port k to a window outside the upstream bridge's windows leaves upstream instead of getting UR, because port k does not compare its own bridge's windows (interface specification, section 6.1).
 - AtomicOps are routed as memory requests although Device Capabilities 2 reports no AtomicOp routing, because the capability fields were left at zero; the random traffic holds none.
+- Completions made by the switch keep the whole 10-bit tag, but Device Capabilities 2 does not report 10-Bit Tag Completer Supported, for the same reason.
+- A TLP with a reserved Fmt or Type encoding, prefixed or not, consumes and returns no credits, because it has no class; a partner that counted credits for it loses them until its link restarts (interface specification, section 6.3).
+- A locked memory read (MRdLk) is answered with a UR completion of type Cpl, not CplLk, and a configuration write completion carries Byte Count 0 as cocotbext-pcie's completers do, where the base specification gives 4; neither was changed.
+- A UR completion made by ingress 0, or one of a flush sent to port 0, can pass a message that the switch queued on port 0 before it, because only configuration completions are ordered behind the switch's own messages (interface specification, section 7).
 - The flush drains about one TLP per two to three cycles and writes each UR completion in at least three cycles, because one local writer serves it; no rate is specified.
 - At `SEED=12` and `SEED=20` every top-level module stops at time 0, because an assertion is evaluated on Verilator's random initial state before the testbench's reset takes effect; the testbench start-up was not changed, and the other 20 seeds of 1 to 22 pass `test_random`.
 - Mutant M52 (reset value of the queue's read starvation flag) is waived, not proved equivalent, because no list can have a read pending in the first cycle after reset (`mutants/waived.tsv`).
 - The queue ordering proof is bounded at depth 9, and posted progress is proved in cycles with launch room only, because the unbounded ordering proof and the room bound did not converge (verification plan, section 8).
 - The store proof at four cells exercises only writer 0 and no list RAM write, and the eight-cell check is bounded at 14 cycles (verification plan, section 8.1).
 - The ordering models were not rerun after the read-path, queue split and reset changes; the pipeline model predates the queue's stamp stage (ordering model report).
-- `rtl/csw_ingress_port.sv` holds about 700 lines of logic, above the 600-line split, because the port's intake, credits, TLP tracking and slot table share registers closely.
+- `rtl/csw_ingress_port.sv` holds about 750 lines of logic, above the 600-line split, because the port's intake, credits, TLP tracking and slot table share registers closely.
 - Verible wraps many assertions at the brackets of `$past` and `$stable`, which reads worse than hand layout; its output stands because `make lint` checks it.
