@@ -245,7 +245,7 @@ test figures are from seed 1.
 | Same, minimum build                                       | 0 ps or more  | +208 ps                  | `make synth`  |
 | Layout of every unit alone at 600 MHz: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of 11 pass; `csw_fc` misses setup by 330 ps and `csw_store` by 168 ps (layout table below) | `make pnr` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every output | 76 of 76 known in the 2,000 cycles after reset | `make gate-reset` |
-| Synthesized netlist, posted writes end to end on all five ports with the scoreboards | pass | pass, 649 TLPs in 15,140 cycles | `make gate-test` |
+| Synthesized netlist, posted writes end to end on all five ports with the scoreboards | pass | pass, 649 TLPs in 15,148 cycles | `make gate-test` |
 
 The hierarchical count of `make size` per unit is listed in the following
 table against the unit's share of the area target (design specification,
