@@ -6,7 +6,7 @@ import logging
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from .link import LinkModel
 from .stream import Probe, StreamSink, StreamSource
@@ -179,8 +179,11 @@ class Env:
     # Start, reset and the cycle loop
     # -------------------------------------------------------------------------
     async def start(self, reset_cycles: int = RESET_CYCLES):
-        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_PS, unit="ps").start())
+        # i_rst_n is low before the first clock edge, so no assertion samples
+        # the random initial state with the reset released
         self.rst_n.value = 0
+        await Timer(1, unit="ps")
+        cocotb.start_soon(Clock(self.dut.i_clk, CLOCK_PS, unit="ps").start())
         self.in_reset = True
         self._loop = cocotb.start_soon(self._run())
         await self.cycles(reset_cycles)
