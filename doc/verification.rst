@@ -497,8 +497,9 @@ run alone repeats. CI runs ``SEED=1`` on the default build, 336,000 cycles, whic
 took 106 s of one core on a quiet machine and 254 s on a busy one.
 ``make test TESTS=test_random SEED=n`` runs any other seed. Each seed runs
 the six cases on two streams each, 290,000 to 350,000 cycles in all. The
-seeds run outside CI on the design as built are listed in
-the following table.
+seeds run outside CI are listed in the following table. The first two rows
+were run before the stale link, message routing, prefix credit and 10-bit tag
+fixes, the last row after them, beside seed 1 of the default build in CI.
 
 ========= ======== ===================================================================
 Build     Seeds    Result
@@ -507,6 +508,11 @@ Default   1 to 22  Seeds 12 and 20 stop at time 0, before any traffic, on the
                    assertion ``a_restart_rx_idle`` of ``csw_top``, which fails on the
                    random initial state while ``i_rst_n`` is low. The other 20 pass
 Minimum   1 to 22  Seeds 12 and 20 stop the same way. The other 20 pass
+Default   2 to 7,  Seeds 2 to 7 pass. Seed 7 first stopped at time 0 on the new
+          12       assertion ``a_stale_quiet``, which sampled the random initial
+                   state at the first clock edge, and passed once the testbench held
+                   ``i_rst_n`` low before that edge. Seed 12 still stops at time 0 on
+                   ``a_restart_rx_idle``, before the testbench drives any input
 ========= ======== ===================================================================
 
 Seeds 3, 5 and 6 of the default build first failed on the two open outcomes
