@@ -223,7 +223,7 @@ test figures are from seed 1.
 | Four endpoints writing upstream together, share of the upstream link | 95% | 99.5% (123.5 Gb/s) | `make test` |
 | Same run, each port's share of an equal split            | 80%           | 99.8% to 100.2%          | `make test`   |
 | Port 0 writing to both ports of one pair at 95% of each link, share delivered | 95% | 99.9% to 100.1% (both pairs), 0 stalls of port 0 | `make test` |
-| Port 0 writing 126 Gb/s to both ports of one pair, posted credit stalls of port 0 in 30,000 cycles | 0 | 0 at seed 1 (also with unroutable writes mixed in), 6 and 18 at seeds 2 and 4 | `make test` |
+| Port 0 writing 126 Gb/s to both ports of one pair, posted credit stalls of port 0 in 30,000 cycles | 0 | 0 at seed 1 (also with unroutable writes mixed in), 6 and 18 at seeds 2 and 4 before the latest fixes (not rerun) | `make test` |
 | Spent downstream window, cycles to an UpdateFC with a grown limit | 1,500 | 8 (posted), 9 (completion), 10 (after a 5,000-cycle hold) | `make test` |
 | Both ports of a pair offering their whole windows at once, TLPs taken per cycle | 0.9 | 1.05 | `make test` |
 | Both ports of a pair offering one-beat TLPs for 5,000 cycles, TLPs taken per cycle | 0.9 | 0.056 (writes), 0.032 (reads), listed known failures | `make test` |
