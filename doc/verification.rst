@@ -1012,8 +1012,9 @@ Any result other than PASS fails the target, and so do a missing ``sby``, a
 run that leaves no status file and a file without a ``timeout`` option. Every
 proof has a timeout of 600 seconds except ``store``, whose ``abc pdr`` run
 took 521 seconds alone on an 8-core machine (567 seconds on the RTL before
-the latest fixes) and ran past 600 seconds in four runs while the machine was
-shared, so its timeout is 1,800 seconds.
+the latest fixes), 640 seconds beside the other proofs in ``make formal``,
+and ran past 600 seconds in four runs while the machine was shared, so its
+timeout is 1,800 seconds.
 
 The proofs are listed in the following table. The figures were measured by
 ``make formal`` with ``FORMAL_JOBS=2``, which took 3 minutes 38 seconds in

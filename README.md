@@ -322,7 +322,7 @@ corruption or a hang.
 - Mutant M52 (reset value of the queue's read starvation flag) is waived, not proved equivalent, because no list can have a read pending in the first cycle after reset (`mutants/waived.tsv`).
 - The queue ordering proof is bounded at depth 9, and posted progress is proved in cycles with launch room only, because the unbounded ordering proof and the room bound did not converge (verification plan, section 8).
 - The store proof at four cells exercises only writer 0 and no list RAM write, and the eight-cell check is bounded at 14 cycles (verification plan, section 8.1).
-- The unbounded store proof takes about 520 to 570 s alone on 8 cores and ran past 600 s on a shared machine, because `abc pdr` gives up on single properties by wall-clock time and starts again; its timeout is 1,800 s.
+- The unbounded store proof takes 520 to 640 s on an otherwise idle 8-core machine and ran past 600 s on a shared one, because `abc pdr` gives up on single properties by wall-clock time and starts again; its timeout is 1,800 s.
 - The ordering models were not rerun after the read-path, queue split and reset changes; the pipeline model predates the queue's stamp stage (ordering model report).
 - `rtl/csw_ingress_port.sv` holds about 750 lines of logic, above the 600-line split, because the port's intake, credits, TLP tracking and slot table share registers closely.
 - Verible wraps many assertions at the brackets of `$past` and `$stable`, which reads worse than hand layout; its output stands because `make lint` checks it.
