@@ -291,10 +291,11 @@ named.
 | `pnr-fc`           | 11,991 | 0      | -330.2 ps | +6.4 ps     | not reached   | fail, stopped in routing |
 | `pnr-store`        | 19,924 | 12     | -167.9 ps | not reached | not reached   | fail, stopped in macro placement |
 
-`.ci/run` on a clean clone with an empty HOME took 17.8 minutes on 8 cores
-shared with a synthesis run (lint 11 s, elab 9 s, coverage 590 s, formal
-195 s, mutants 259 s). A machine with 2 cores is estimated at about 65
-minutes from the processor time of each step.
+`.ci/run` on a clean clone with an empty HOME took 45 minutes on 8 cores,
+alone but for a store proof in its first minutes (lint 21 s, elab 16 s,
+coverage 1,384 s, formal 640 s, mutants 662 s). The coverage step is led by
+the unit testbenches, which run one after another beside the top-level pool
+(17 minutes). A machine with 2 cores was not measured.
 
 ## 5. Known Issues
 
