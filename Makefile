@@ -242,7 +242,7 @@ formal:
 # csw_top is laid out alone, one per distinct parameter set, from the same
 # config and SDC. Each entry is the module and then its parameters.
 PNR_DIR          := build/pnr
-PNR_CORES        ?= 3
+PNR_CORES        ?= $(shell nproc)
 
 PNR_rst          := csw_rst
 PNR_svc          := csw_svc      HOTPLUG_EN 1 INTX_EN 1
@@ -261,7 +261,14 @@ PNR_TARGETS      := $(addprefix pnr-,$(PNR_UNITS))
 
 .PHONY: pnr $(PNR_TARGETS)
 
-pnr: $(PNR_TARGETS)
+# Every unit is laid out even after one fails, one at a time, so that each
+# flow gets the machine's cores
+pnr:
+	@failed=; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: FAIL in$$failed"; exit 1; fi; \
+	echo "pnr: every unit passes"
 
 $(PNR_TARGETS): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr $*: FLOW_HOME is not set"; exit 1; }
