@@ -93,6 +93,8 @@ module csw_store_free
     logic [LIST_W-1:0] ram_addr;
     logic [ LANES-1:0] load_in;
     logic [ LANES-1:0] load_free;
+    logic [ LANES-1:0] mask_kept;
+    logic [ LANES-1:0] mask_taken;
 
     assign out_empty = (out_mask_r[b] == '0);
     assign out_full = (out_mask_r[b] == '1);
@@ -126,6 +128,10 @@ module csw_store_free
       end
     end
 
+    // Both outcomes of an allocation, so the late take only selects
+    assign mask_kept = rd_pending_r[b] ? '1 : out_mask_r[b] | load_in | load_free;
+    assign mask_taken = rd_pending_r[b] ? '1 : (out_mask_r[b] & ~out_first[b]) | load_in | load_free;
+
     csw_ram_sp #(
       .DEPTH(LIST_WORDS),
       .WIDTH(WORD_W)
@@ -158,11 +164,7 @@ module csw_store_free
           in_valid_r[b] <= 1'b0;
         end
 
-        if (rd_pending_r[b]) begin
-          out_mask_r[b] <= '1;
-        end else begin
-          out_mask_r[b] <= (out_mask_r[b] & ~(take[b] ? out_first[b] : '0)) | load_in | load_free;
-        end
+        out_mask_r[b] <= take[b] ? mask_taken : mask_kept;
 
         if (ram_write[b]) begin
           words_r[b] <= words_r[b] + 1'b1;
@@ -196,15 +198,15 @@ module csw_store_free
   // ===========================================================================
   logic [WRITERS-1:0][DEPTH_MAX-1:0][CELL_W-1:0] slot_r;
   logic [WRITERS-1:0][DEPTH_MAX-1:0][CELL_W-1:0] slot_nxt;
-  logic [WRITERS-1:0][DEPTH_MAX-1:0]             slot_load;
   logic [WRITERS-1:0][DEPTH_MAX-1:0]             held_r;
   logic [WRITERS-1:0][DEPTH_MAX-1:0]             held_nxt;
   logic [WRITERS-1:0][   BANK_W-1:0]             pref_r;
   logic [WRITERS-1:0][   BANK_W-1:0]             pref_nxt;
 
+  logic [WRITERS-1:0]                            full;
   logic [WRITERS-1:0]                            needy;
   logic [WRITERS-1:0]                            asking;
-  logic [WRITERS-1:0]                            room;
+  logic [WRITERS-1:0]                            picked;
   logic [WRITERS-1:0]                            push;
   logic [WRITERS-1:0][   CELL_W-1:0]             push_cell;
   logic [  BANKS-1:0][  WRITERS-1:0]             offer;
@@ -223,8 +225,8 @@ module csw_store_free
   always_comb begin
     for (int w = 0; w < WRITERS; w++) begin
       o_pre_valid[w] = held_r[w][PREALLOC-1];
-      needy[w]       = !held_r[w][depth(w)-1] || i_pop_req[w];
-      room[w]        = !held_r[w][depth(w)-1] || i_pop[w];
+      full[w]        = held_r[w][depth(w)-1];
+      needy[w]       = !full[w] || i_pop_req[w];
     end
   end
 
@@ -272,35 +274,48 @@ module csw_store_free
     end
   end
 
-  // A writer with a full set takes a cell only when its pop is granted
+  // A writer with a full set takes a cell only when its pop is granted. The
+  // grant arrives late, so the pop is the last term of every update below.
   always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      take[b] = |(pick[b] & room);
-    end
     for (int w = 0; w < WRITERS; w++) begin
-      push[w]      = 1'b0;
-      push_cell[w] = CELL_W'({head_row[pref_r[w]], pref_r[w]});
+      picked[w] = 1'b0;
       for (int b = 0; b < BANKS; b++) begin
-        push[w] = push[w] | (pick[b][w] & room[w]);
+        picked[w] = picked[w] | pick[b][w];
       end
+      push[w]      = picked[w] && (!full[w] || i_pop[w]);
+      push_cell[w] = CELL_W'({head_row[pref_r[w]], pref_r[w]});
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      take[b] = |(pick[b] & ~full) || |(pick[b] & i_pop);
     end
   end
 
   // Shift out on pop, append on push. held_r marks the filled slots from
-  // slot 0 up, and each slot loads either its successor or the new cell.
+  // slot 0 up. The state with and without the pop is built for each writer,
+  // and the pop picks one. Slots past a writer's depth are masked empty, so
+  // synthesis can drop their flops.
   always_comb begin
     for (int w = 0; w < WRITERS; w++) begin
-      logic [DEPTH_MAX-1:0] held_left;
-      logic [DEPTH_MAX-1:0] insert;
-      held_left = i_pop[w] ? (held_r[w] >> 1) : held_r[w];
+      logic [DEPTH_MAX-1:0]             held_shift;
+      logic [DEPTH_MAX-1:0]             insert_kept;
+      logic [DEPTH_MAX-1:0]             insert_shifted;
+      logic [DEPTH_MAX-1:0][CELL_W-1:0] slot_kept;
+      logic [DEPTH_MAX-1:0][CELL_W-1:0] slot_shifted;
+      held_shift = held_r[w] >> 1;
       for (int k = 0; k < DEPTH_MAX; k++) begin
-        insert[k] = (k < depth(w)) && push[w] && !held_left[k] &&
-            (k == 0 || held_left[(k>0)?k-1 : 0]);
-        slot_load[w][k] = insert[k] || (i_pop[w] && k < depth(w) - 1);
-        slot_nxt[w][k] = (insert[k] || k >= depth(w) - 1) ? push_cell[w] :
-            slot_r[w][(k<DEPTH_MAX-1)?k+1 : k];
+        insert_kept[k] = (k < depth(w)) && picked[w] && !full[w] && !held_r[w][k] &&
+            (k == 0 || held_r[w][(k>0)?k-1 : 0]);
+        insert_shifted[k] = (k < depth(w)) && picked[w] && !held_shift[k] &&
+            (k == 0 || held_shift[(k>0)?k-1 : 0]);
+        slot_kept[k] = insert_kept[k] ? push_cell[w] : slot_r[w][k];
+        slot_shifted[k] = (k < depth(w) - 1) ? slot_r[w][(k<DEPTH_MAX-1)?k+1 : k] : slot_r[w][k];
+        if (insert_shifted[k]) begin
+          slot_shifted[k] = push_cell[w];
+        end
       end
-      held_nxt[w] = held_left | insert;
+      slot_nxt[w] = i_pop[w] ? slot_shifted : slot_kept;
+      held_nxt[w] = (i_pop[w] ? (held_shift | insert_shifted) : (held_r[w] | insert_kept))
+          & DEPTH_MAX'((1 << depth(w)) - 1);
     end
   end
 
@@ -349,13 +364,7 @@ module csw_store_free
     end else begin
       held_r <= held_nxt;
       pref_r <= pref_nxt;
-      for (int w = 0; w < WRITERS; w++) begin
-        for (int k = 0; k < DEPTH_MAX; k++) begin
-          if (slot_load[w][k]) begin
-            slot_r[w][k] <= slot_nxt[w][k];
-          end
-        end
-      end
+      slot_r <= slot_nxt;
     end
   end
 
