@@ -334,20 +334,25 @@ module csw_store_free
   // ===========================================================================
   localparam int DELTA_W = $clog2(WRITERS + BANKS + 1) + 1;
 
-  logic [COUNT_W-1:0] free_count_r;
+  logic [COUNT_W-1:0] count_r;
+  logic [WRITERS-1:0] pop_r;
   logic [DELTA_W-1:0] free_delta;
 
-  assign free_delta = DELTA_W'($countones(i_free_valid)) - DELTA_W'($countones(i_pop));
+  // The pops and frees come from the grants late in the cycle, so they are
+  // registered as they are and counted in the next cycle. count_r holds the
+  // count before them, and the output adds them back from registers alone.
+  assign free_delta   = DELTA_W'($countones(fr_valid_r)) - DELTA_W'($countones(pop_r));
+  assign o_free_count = count_r + COUNT_W'(signed'(free_delta));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_count_r <= COUNT_W'(CELLS);
+      count_r <= COUNT_W'(CELLS);
+      pop_r   <= '0;
     end else begin
-      free_count_r <= free_count_r + COUNT_W'(signed'(free_delta));
+      count_r <= o_free_count;
+      pop_r   <= i_pop;
     end
   end
-
-  assign o_free_count = free_count_r;
 
   // ===========================================================================
   // Registers
@@ -532,7 +537,7 @@ module csw_store_free
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_not_owned == '0);
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    free_count_r == COUNT_W'(CELLS - $countones(
+    o_free_count == COUNT_W'(CELLS - $countones(
       owned_sh
   )));
   a_refill :
@@ -542,7 +547,7 @@ module csw_store_free
   if (PRELOAD) begin : g_backed
     a_alloc_backed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      free_count_r < COUNT_W'(HELD) || (&o_pre_valid) || list_rows != '0);
+      o_free_count < COUNT_W'(HELD) || (&o_pre_valid) || list_rows != '0);
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank_check
