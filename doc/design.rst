@@ -260,6 +260,15 @@ depend on the write grants, which keeps the bank arbitration and the
 allocation in separate logic cones. A store too small to fill every writer
 (the four-cell build) serves only the lowest writer that needs a cell.
 
+The write grants come out of the bank scheduler late in the cycle. Each update
+that a pop changes (a writer's cells and their valid flags, a bank's out stage
+and its fresh counter) is formed both with and without the pop, and the grant
+only selects between the two. The free count, the number of cells not owned,
+is held as the count before the last cycle's pops and frees, and those pops
+and frees are registered beside it. The output adds them back from registers,
+so it has the value of a count updated at the grant in every cycle, and no
+grant reaches an adder.
+
 Allocation never finds the free lists empty while a writer is short, because
 every stored cell is backed by credits (section 5). An assertion checks this.
 
