@@ -47,6 +47,7 @@ MODULE_COST = {
     "test_targets":           48,
     "test_stale_link":        45,
     "test_posted_returns":    45,
+    "test_fc_edges":          45,
     "test_broadcast":         43,
     "test_rc_enum":           38,
     "test_completion_rate":   34,
