@@ -351,6 +351,19 @@ Module                   Contents
                          hold, then is spent again after every growth until it reaches
                          its cap. Content, order, overflow counts and every window are
                          checked after the release
+``test_fc_edges``        Port 1 spends its one-header posted window, or port 2 its
+                         completion window, while port 0 takes no beat, and its link
+                         falls in each cycle from 4 before to 4 after the growth seen at
+                         the ports (1 to 9 cycles after the header beat). The flush must
+                         stay open while the TLP is stored, the new link must start from
+                         InitFC, and the window must then double to its cap. The last
+                         credit's header beat placed from 6 cycles before to 4 after a
+                         return reaches the limit, at windows of 2 to 8 headers, 300
+                         cycles after the last UpdateFC and just after it. Ports 0, 1
+                         and 2 receiving and sending 16-cell writes, reads and
+                         configuration reads at once, every flow moving in each 2,000
+                         cycles. Limits, windows, pool steps and UpdateFC timing are
+                         checked in every cycle
 ``test_pair_rate``       One-dword writes, and in other cases one-beat reads answered at
                          port 0 and at the other pair, offered back to back at one beat
                          per cycle on both ports of pair 1 and 2 and of pair 3 and 4, to
@@ -560,6 +573,13 @@ Test                                     Figure                                 
 ``test_fc_growth_completion``            The same for port 2's completion window      1,500
 ``test_fc_growth_long_hold``             The same for every step of port 3's posted   1,500
                                          window up to its cap
+``test_growth_at_link_down_posted``      Cycles from each spent window of port 1 to   1,500
+                                         an UpdateFC with a larger limit, up to the
+                                         cap, after the link-down sweep
+``test_growth_at_link_down_completion``  The same for port 2's completion window      1,500
+``test_store_pair_full_load``            Longest run of cycles with a beat offered    97
+                                         and ``rx_ready`` low, ports 1 and 2 (a cell
+                                         write stall and the pair decoder's cycle)
 ``test_pair_rate_writes_ports12``        TLPs accepted per cycle by ports 1 and 2     0.9
                                          together over 5,000 cycles
 ``test_pair_rate_reads_ports12``         The same with one-beat reads                 0.9
@@ -613,6 +633,10 @@ are listed in the following table.
    * - ``test_pair_rate_*``
      - 2,000, then 5,000 measured
      - Growth of the posted and completion windows, then about 16 loops.
+   * - ``test_store_pair_full_load``
+     - 2,000, then 12,000 measured
+     - Six windows of 2,000 cycles for the progress check, about 40 credit
+       loops, with the shared pool spent during the warm-up.
    * - Starvation tests, ``test_dr08_odd_credits_store_nearly_full``,
        ``test_fc_growth_*``
      - 20,000 held, growth waits up to 19,000
