@@ -235,14 +235,22 @@ module csw_fc
   logic [          1:0] stage_cls_r;
   logic [INC_HDR_W-1:0] stage_hdr_r;
   logic [    INC_W-1:0] stage_data_r;
+  logic [    PORTS-1:0] stage_hit_r;
 
+  // stage_hit_r repeats stage_valid_r and stage_port_r decoded per port for
+  // the receive idle logic. Synthesis otherwise shares that decode with the
+  // limit enables, which puts the growth judgement on the path to o_rx_idle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_valid_r <= 1'b0;
       stage_grow_r  <= 1'b0;
+      stage_hit_r   <= '0;
     end else begin
       stage_valid_r <= |(gnt & req_keep);
       stage_grow_r  <= gnt[REQ_GROW];
+      for (int p = 0; p < PORTS; p++) begin
+        stage_hit_r[p] <= |(gnt & req_keep) && (pick_port == PORT_W'(p));
+      end
     end
   end
 
@@ -475,7 +483,7 @@ module csw_fc
 
     assign received = rx_link_r[p] && (cr_lsb_r[p] != {i_cr_hdr[p][2][0], i_cr_hdr[p][1][0],
                                                        i_cr_hdr[p][0][0]});
-    assign returned = stage_valid_r && !stage_grow_r && (stage_port_r == PORT_W'(p));
+    assign returned = stage_hit_r[p] && !stage_grow_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -486,7 +494,7 @@ module csw_fc
     end
 
     // A growth step on its way to the limits counts as a return in flight
-    assign o_rx_idle[p] = (out_r[p] == '0) && !(stage_valid_r && (stage_port_r == PORT_W'(p)))
+    assign o_rx_idle[p] = (out_r[p] == '0) && !stage_hit_r[p]
                           && !(grow_valid && (GROW_PORT[grow_class] == PORT_W'(p)));
   end
 
@@ -638,6 +646,9 @@ module csw_fc
     a_restart_no_return :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_restart[p] |-> !i_ing_ret_valid[p] && !(stage_valid_r && (stage_port_r == PORT_W'(p))));
+    a_stage_hit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage_hit_r[p] == (stage_valid_r && (stage_port_r == PORT_W'(p))));
   end
 
   for (genvar e = 0; e < PORTS; e++) begin : g_ret_chk

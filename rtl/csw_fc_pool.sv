@@ -140,14 +140,22 @@ module csw_fc_pool
   logic [STEP_W-1:0]             grow_steps;
   logic [STEP_W-1:0]             steps_after;
 
-  // The judgement sees the link state one cycle late, because the raw input
-  // arrives too late for its depth. The grant itself still checks the raw
-  // state, so no step is taken in the cycle a link falls.
+  // The judgement sees the link state and the received counts one cycle
+  // late, because the raw inputs arrive too late for its depth. A count only
+  // rises toward the current limit, so an old count never shows a stall that
+  // the new one does not. The grant itself still checks the raw link state,
+  // so no step is taken in the cycle a link falls.
+  logic [GROW_N-1:0][SNAP_W-1:0] cr_hdr_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_up_r <= '0;
+      cr_hdr_r  <= '0;
     end else begin
       link_up_r <= i_link_up;
+      for (int k = 0; k < GROW_N; k++) begin
+        cr_hdr_r[k] <= SNAP_W'(i_cr_hdr[k]);
+      end
     end
   end
 
@@ -156,9 +164,9 @@ module csw_fc_pool
     logic              spent_snap;
     logic              spent_all;
 
-    assign spent_past   = SNAP_W'(i_cr_hdr[k]) - snap_r[k];
+    assign spent_past   = cr_hdr_r[k] - snap_r[k];
     assign spent_snap   = live_r[k] && !spent_past[SNAP_W-1];
-    assign spent_all    = !i_dirty[k] && (SNAP_W'(i_cr_hdr[k]) == SNAP_W'(i_cl_hdr[k]));
+    assign spent_all    = !i_dirty[k] && (cr_hdr_r[k] == SNAP_W'(i_cl_hdr[k]));
     assign spent[k]     = link_up_r[k] && !wait_r[k] && (spent_snap || spent_all);
     assign expire[k]    = live_r[k] && (left_r[k] == '0) && !spent[k];
     assign take_snap[k] = !live_r[k] && !wait_r[k] && !i_grow_done[k] && i_upd_ack[k];
@@ -385,9 +393,9 @@ module csw_fc_pool
     assert property (@(posedge i_clk) disable iff (!i_rst_n) resv_at(int'(steps_r[k])) <= CAP);
     // The difference of a live snapshot and the received count never wraps
     a_snap_in_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up[k])
-      live_r[k] |-> ((SNAP_W'(i_cr_hdr[k]) - snap_r[k]) < SNAP_W'(1 << (SNAP_W - 1)))
-                 || ((snap_r[k] - SNAP_W'(i_cr_hdr[k])) <= SNAP_W'(STEPS + INIT_HDR)));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_link_up[k] || !link_up_r[k])
+      live_r[k] |-> ((cr_hdr_r[k] - snap_r[k]) < SNAP_W'(1 << (SNAP_W - 1)))
+                 || ((snap_r[k] - cr_hdr_r[k]) <= SNAP_W'(STEPS + INIT_HDR)));
     a_wait_not_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[k] |-> !live_r[k]);
     a_reclaim_not_grown :

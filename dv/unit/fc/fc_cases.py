@@ -1031,3 +1031,86 @@ async def test_reclaim_for_late_classes(dut):
     dut._log.info("posted steps after the late start: %s, windows %s", grown, windows)
     assert max(windows.values()) - min(windows.values()) <= 1, f"uneven windows {windows}"
     assert sum(windows.values()) - 4 == POOL_STEPS, f"windows {windows}, the pool holds {POOL_STEPS}"
+
+
+# -----------------------------------------------------------------------------
+# Received counts seen one cycle late
+# -----------------------------------------------------------------------------
+COUNT_TO_LIMIT = 4                              # count on i_cr_hdr to grown o_cl_hdr
+
+
+async def spend_one(env: FcEnv, port: int, cls: int) -> int:
+    """The partner spends one more header; the cycle in which the count shows."""
+    await env.step()
+    env.cr[port][cls] = [env.cr[port][cls][0] + 1, env.cr[port][cls][1] + 32]
+    env.drive_cr()
+    return env.cycle
+
+
+async def limits_after(env: FcEnv, port: int, cls: int, cycles: int) -> list[tuple[int, int]]:
+    seen = []
+    for _ in range(cycles):
+        await env.step()
+        await ReadOnly()
+        seen.append(env.cl(port, cls))
+    return seen
+
+
+@cocotb.test()
+async def test_spent_count_seen_late(dut):
+    """The judgement reads the received counts one cycle late. A spent floor
+    grows 4 cycles after its count shows, a link that falls in the cycle
+    after the spend takes no step, and counts of the old link still present
+    at the restart and in the last cycle before link-up grow nothing."""
+    env = FcEnv(dut)
+    await env.start()
+    everything = (1 << PORTS) - 1
+    dut.i_link_up.value = everything
+    await settle(env, 4)
+    floor = INIT[1][P]
+    grown = (floor[0] + 1, floor[1] + 32)
+    held = [floor] * (COUNT_TO_LIMIT - 1)
+
+    # Floor spent within the deadline of the InitFC snapshot
+    await spend_one(env, 1, P)
+    limits = await limits_after(env, 1, P, 6)
+    assert limits == held + [grown] * 3, f"limits after the spend: {limits}"
+
+    # Port 3 runs 40 TLPs through, so its count is far from any snapshot
+    for _ in range(40):
+        await spend_one(env, 3, P)
+        env.ret_ing(3, P, 32)
+        await env.drain()
+    await settle(env, 20)
+
+    # Port 2's link falls in the cycle after its floor is spent
+    await spend_one(env, 2, P)
+    await env.step()
+    dut.i_link_up.value = everything & ~0b1100
+    limits = await limits_after(env, 2, P, 10)
+    assert limits == [INIT[2][P]] * 10, f"step taken for a link that fell: {limits}"
+    await env.step()
+    env.ret_egr(1, 2, P, 32)
+    await env.drain()
+    await ReadOnly()
+    assert env.cl(2, P) == expected_limit(env, 2, P)
+
+    # Restart with the old counts in place; they clear at the end of the
+    # last cycle before link-up
+    await env.restart(2)
+    await env.restart(3)
+    await env.step()
+    for port in (2, 3):
+        for c in (P, NP, CPL):
+            env.cr[port][c] = [0, 0]
+    env.drive_cr()
+    dut.i_link_up.value = everything
+    await settle(env, 320)
+    await ReadOnly()
+    for port in (2, 3):
+        assert env.cl(port, P) == INIT[port][P], f"port {port} grew on the new link: {env.cl(port, P)}"
+
+    # The new link grows from its own count once the InitFC deadline is over
+    await spend_one(env, 2, P)
+    limits = await limits_after(env, 2, P, 6)
+    assert limits == held + [grown] * 3, f"limits after the spend on the new link: {limits}"
