@@ -1000,7 +1000,10 @@ in the last cycle of the link, and a header of a pair that waited for the
 shared decoder while the link fell. Every return, from an ingress drop or an egress departure, gives
 back one header and lowers the counter when it reaches the adder. A return
 held at a returner, one in the adder stage, and a growth step on its way to
-the port's limits keep ``o_rx_idle`` low.
+the port's limits keep ``o_rx_idle`` low. The adder stage keeps its port
+decoded in one flop per port for this output. Synthesis would otherwise share
+the decode with the limit enables and put the growth judgement on the path to
+``o_rx_idle``.
 
 Because every credit of the port is back before its restart, the limits equal
 the initial window plus the growth steps at that moment, so reloading them
@@ -1025,7 +1028,10 @@ holds.
   or two TLPs. An acknowledged UpdateFC with a higher limit cuts what is left
   to 232 cycles, shorter than any link loop, so the partner cannot reach the
   snapshot with credits that were sent after it. Both deadlines are counted
-  in ticks of 8 cycles and may end up to 7 cycles early. A snapshot that
+  in ticks of 8 cycles and may end up to 7 cycles early. The judgement reads
+  the received count one cycle late, so a count that reaches the snapshot
+  within 280 cycles of the acknowledge (224 after a cut) is always seen, and
+  one that reaches it up to 8 cycles later may be. A snapshot that
   outlives its deadline unspent shows a partner with credits to spare, and
   the class is no longer counted as stalled.
 * Its received header count equals its limit and no changed limit waits for
@@ -1062,10 +1068,33 @@ judgement waits until the growth request before it has been taken. A step is
 taken from the pool when it is decided and reaches the limit through the
 return adder within a few cycles. A step decided before a link-down still
 reaches the limit, and no step is decided while the link is down. The
-judgement sees each class's link state registered one cycle earlier, because
-the ``link_up`` input arrives too late for its depth, and the grant checks the
-input itself, so a class whose link falls in the cycle it is picked takes no
-step and the next judgement picks again. A withheld return still counts as returned for the receive idle counter
+judgement sees each class's link state and received header count registered
+one cycle earlier, because the ``link_up`` and ``i_cr_hdr`` inputs arrive too
+late for its depth. The grant checks the ``link_up`` input itself, so a class
+whose link falls in the cycle it is picked takes no step and the next
+judgement picks again. A step is therefore never taken for a count whose link
+falls in the cycle after the count rises.
+
+A judgement on a count one cycle old is the judgement on the current count
+made one cycle later, apart from the end of a deadline, for the following
+reasons.
+
+* A received count only rises, and never passes the current limit. A count
+  that has reached the snapshot or the limit one cycle ago has reached it
+  now, so the old count never shows a stall that the current one does not.
+* The limit and its pending UpdateFC are read as they are now. A return
+  that raised the limit in the meantime makes the class not spent, which is
+  the current view.
+* A deadline ends one cycle earlier for the count, which the tick of slack
+  it already has covers.
+* The snapshot state is reset while the link is down, and the judgement
+  resumes only in the second cycle of the link, when the registered count
+  was taken with the link up. The ingress clears its counts while the link
+  is down and its pipeline empty, so a count of the old link never reaches
+  a judgement of the new one, also when it clears them in the last cycle
+  before link-up.
+
+A withheld return still counts as returned for the receive idle counter
 (section 5.1), and the return assertion counts it as taken. Reclaim needs the
 class's partner to keep spending, because advertised credits are never taken
 back, so a class whose credits lie unspent (for example completion credits
@@ -1084,19 +1113,24 @@ Cycle       Step
 =========== ===================================================================
 1 to 3      Header parsed (the shared decoder of a pair may add a cycle), the
             received count rises
-3 to 107    Judged, after at most seven other stalled classes whose requests
-            are each taken within 13 cycles
-4 to 118    Growth request taken by the return arbiter (at most 11 cycles)
-6 to 120    Limit written, ``o_upd_req`` may rise
-6 to 137    ``o_upd_req`` high, after at most 16 cycles of spacing from the
+4 to 108    Judged on the count registered in the cycle before, after at
+            most seven other stalled classes whose requests are each taken
+            within 13 cycles
+5 to 119    Growth request taken by the return arbiter (at most 11 cycles)
+7 to 121    Limit written, ``o_upd_req`` may rise
+7 to 138    ``o_upd_req`` high, after at most 16 cycles of spacing from the
             previous acknowledge of the class
 =========== ===================================================================
 
-The bound is therefore 137 cycles to the request, well inside the 1,500
+The bound is therefore 138 cycles to the request, well inside the 1,500
 cycles from the spend to an UpdateFC with a grown limit that the
 specification sets. The flow control unit test ``test_spent_window_grows``
-measured 4 cycles for every growable class, with the limit left standing
-from 40 to 3,001 cycles before the spend. A class whose TLPs cannot leave is
+(``make test``) measured 5 cycles for every growable class, with the limit
+left standing from 40 to 3,001 cycles before the spend. The unit test
+``test_spent_count_seen_late`` checks that a spent floor's limit rises in the
+fourth cycle after its count, that no step is taken when the link falls in
+the cycle after the spend, and that counts of the old link still present at
+the restart and in the last cycle before link-up grow nothing. A class whose TLPs cannot leave is
 grown like any other, within its share, because its partner is stalled.
 
 The 288-cycle deadline sets the longest loop that the first rule sees. A
@@ -1131,7 +1165,7 @@ Four endpoints, ``test_dma_write_four_ports``   123.5 Gb/s (99.5% of the      To
                                                 link), 0.998 to 1.002 of an
                                                 equal share, windows 4 / 128
                                                 each
-Spend of a whole window to the grown request    4 cycles, every growable      Flow control unit
+Spend of a whole window to the grown request    5 cycles, every growable      Flow control unit
                                                 class                         test
 =============================================== ============================= =====================
 
@@ -1162,13 +1196,16 @@ UpdateFC state (dirty, request,   88    The acknowledge cycle and the
 4-bit spacing, 2-bit for port 0         spacing after it
 posted) per class
 Refresh counter                   15    The 18,000-cycle UpdateFC
-Return arbiter and stage          42    The transfer cycle after the pick
+Return arbiter and stage          47    The transfer cycle after the pick
                                         (pending flags, pointer) and the adder
-                                        cycle (port, class, header, data)
-Growth state per growable class   152   From a snapshot to its deadline, and
+                                        cycle (port, class, header, data, and
+                                        the port decoded again for
+                                        ``o_rx_idle``)
+Growth state per growable class   208   From a snapshot to its deadline, and
 (6-bit snapshot, live, wait,            from a decided step until it reaches
-stalled, 6-bit deadline in ticks,       the limit
-4-bit steps)
+stalled, 6-bit deadline in ticks,       the limit. The received count and
+4-bit steps, 6-bit received             link are the inputs of the cycle
+count, link)                            before, taken for the judgement
 Growth pointer, tick, request     19    The judgement cycle and the arbiter
 Receive idle (received bits,      50    Each receipt and return until the
 link, 6-bit counters)                   restart of the port
@@ -1814,10 +1851,11 @@ flop. The three pass inputs of the same cycle through a few gates, which fit
 in the 40% of the period left between the two delays: ``rx_ready`` depends on
 ``link_up`` and ``i_rst_n``, ``link_enable`` on ``i_rst_n``, and ``tx_valid``
 on ``link_up``. Inside the core, the store grants its writers, readers and
-head frees in the cycle of the request, and flow control judges growth from a
-credit return in the
-cycle it arrives, so those paths cross three units between flops and do not
-fit a budget of 30% at each unit's ports (section 13.4). The live link is
+head frees in the cycle of the request, so those paths cross three units
+between flops and do not fit a budget of 30% at each unit's ports (section
+13.4). Flow control judges growth from the received header counts and the
+link state registered one cycle earlier (section 5.2), so the counts of the
+ingress reach only flops of ``csw_fc`` in the cycle they change. The live link is
 formed in the cycle it is used: ``link_enable`` leaves a flop of ``csw_err``,
 ``csw_rst`` gates it with the ``link_up`` input and the stale flop, and the
 result reaches ``rx_ready`` of the ingress, ``tx_valid`` of the egress and the
@@ -1836,7 +1874,10 @@ egress output register and skid cells, whose enables come from flops and
 first synthesis of this release missed by 4.5 ps on a path from the
 ``link_up`` input through the growth judgement of flow control to its step
 registers, and the judgement now uses the link state registered one cycle
-earlier (section 5). The flow keeps 16,872 flops in the default build and
+earlier (section 5). The received counts took the same path to the step
+registers and, through logic that synthesis shared, to ``o_rx_idle``, which
+failed the layout of ``csw_fc`` alone (section 13.4), so they are registered
+too. The flow keeps 16,872 flops in the default build and
 16,665 in the minimum build.
 
 11. Port Services
