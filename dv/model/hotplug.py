@@ -215,6 +215,7 @@ class PortServices:
         self.history = [(now, 0, None)]
         self.window = [now] * WIRES
         self.power_expects = []
+        self.bus_writes = []
 
     # -------------------------------------------------------------------------
     # Aggregate
@@ -298,7 +299,23 @@ class PortServices:
         self.numbers += 1
         expect = self.switch._add(port, f"svc{self.numbers}", 0, CLS_P, False, data, None, "slotpwr", NO_CREDIT, data)
         expect.bus = requester.bus
+        expect.others = tuple(slot_power_message(PcieId(bus, port - 1, 0)) for bus in self._old_buses(requester.bus))
         self.power_expects.append(expect)
+
+    def bus_written(self, old, completion):
+        """The upstream bridge's secondary bus changed from old, answered by completion."""
+        self.bus_writes.append((old, completion))
+
+    def _old_buses(self, bus):
+        """Bus numbers a message made now may still carry.
+
+        The model applies a bus number write when it is received, the core
+        some cycles later but before the completion leaves port 0. A message
+        made between the two can carry either ID.
+        """
+        pending = self.switch.pending[UPSTREAM]
+        self.bus_writes = [(old, cpl) for old, cpl in self.bus_writes if any(cpl is other for other in pending)]
+        return sorted({old for old, _ in self.bus_writes} - {bus})
 
     def _relax_requester(self):
         """A bus number written while a message waits: the message may carry either ID."""

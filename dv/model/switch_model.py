@@ -62,13 +62,17 @@ class Expect:
     kind:    str
     credit:  tuple
     request: str = ""
+    others:  tuple = ()
 
     def matches(self, tlp):
-        if len(tlp) != len(self.data):
+        return any(self._matches(tlp, data) for data in (self.data,) + self.others)
+
+    def _matches(self, tlp, data):
+        if len(tlp) != len(data):
             return False
-        if self.care is None or tlp == self.data:
-            return tlp == self.data
-        return all((a ^ b) & m == 0 for a, b, m in zip(tlp, self.data, self.care))
+        if self.care is None or tlp == data:
+            return tlp == data
+        return all((a ^ b) & m == 0 for a, b, m in zip(tlp, data, self.care))
 
     def describe(self):
         return (f"#{self.number} {self.kind} {CLS_NAMES[self.cls]} from port {self.source} "
@@ -572,6 +576,7 @@ class SwitchModel:
         completer = self._completer(UPSTREAM) if index == 0 else \
             PcieId(self.bridges[UPSTREAM].sec_bus, index - 1, 0)
 
+        bus = self.bridges[UPSTREAM].sec_bus
         if hdr.has_data:
             bridge.write(hdr.register, int.from_bytes(hdr.payload[:4], "little"), hdr.first_be)
             cpl = self._completion(hdr, completer, CplStatus.SC)
@@ -581,6 +586,8 @@ class SwitchModel:
             cpl = self._completion(hdr, completer, CplStatus.SC, struct.pack("<L", value))
             care = b"\xff" * 12 + struct.pack("<L", mask)
         expect = self._add(port, port, seq, CLS_CPL, hdr.ro, bytes(cpl.pack()), care, "config", credit, tlp)
+        if bus != self.bridges[UPSTREAM].sec_bus:
+            self.services.bus_written(bus, expect)
         return Outcome("local", port, f"bridge {index} register {hdr.register:#x}", expect)
 
     # -------------------------------------------------------------------------

@@ -8,6 +8,7 @@ import pytest
 from cocotbext.pcie.core.tlp import Tlp, CplStatus
 from cocotbext.pcie.core.utils import PcieId
 
+from model.hotplug import PortServices, slot_power_message
 from model.switch_model import SwitchModel, INIT_CREDITS
 from model.scoreboard import Scoreboard, ScoreboardError
 from model.tlp_fields import CLS_P, CLS_NP, CLS_CPL, decode
@@ -464,3 +465,57 @@ def test_overflow_prediction(switch):
     assert model.counters["overflow"][1] == 1
     assert model.consumed[1][CLS_NP] == [0, 0]
     assert model.consumed[1][CLS_P] == [used[0] + 1, used[1] + 32]
+
+
+# -----------------------------------------------------------------------------
+# Slot power messages
+# -----------------------------------------------------------------------------
+@pytest.fixture
+def slots():
+    """The switch fixture with hot-plug services, whatever the build."""
+    model = SwitchModel()
+    model.services = PortServices(model, hotplug=True)
+    model.services.reset()
+    board = Scoreboard(model)
+    for write in tb.setup_writes():
+        model.rx(0, write)
+    drain(model, board)
+    return model, board
+
+
+def bounce(model, port):
+    model.link_down(port)
+    model.link_up(port)
+    return model.pending[port][-1]
+
+
+def test_slot_power_during_bus_write(slots):
+    model, board = slots
+    old = slot_power_message(PcieId(tb.INTERNAL_BUS, 1, 0))
+    new = slot_power_message(PcieId(0x20, 1, 0))
+    assert bounce(model, 2).data == old
+    board.tx(2, old)
+
+    # Until the write's completion leaves port 0 either ID is allowed
+    model.rx(0, tb.cfg_write(tb.UP_BUS, 0, 0, 0x06, (0x2F << 16) | (0x20 << 8) | tb.UP_BUS, type1=False))
+    made = bounce(model, 2)
+    assert made.matches(old) and made.matches(new)
+    assert not made.matches(slot_power_message(PcieId(0x21, 1, 0)))
+    board.tx(2, old)
+    assert bounce(model, 2).matches(new)
+    board.tx(2, new)
+
+    # After it only the new one
+    board.tx(0, model.pending[0][0].data)
+    made = bounce(model, 2)
+    assert made.matches(new) and not made.matches(old)
+    with pytest.raises(ScoreboardError):
+        board.tx(2, old)
+
+
+def test_slot_power_after_other_write(slots):
+    model, board = slots
+    model.rx(0, tb.cfg_write(tb.UP_BUS, 0, 0, 0x01, 0x0007, type1=False))
+    made = bounce(model, 2)
+    assert made.others == ()
+    assert made.matches(slot_power_message(PcieId(tb.INTERNAL_BUS, 1, 0)))
