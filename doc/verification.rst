@@ -80,7 +80,12 @@ interrupts, and reads ``HOTPLUG_EN`` and ``INTX_EN`` from the build options.
 It predicts 64h, 68h, Interrupt Status, Interrupt Disable, Interrupt Line and
 Interrupt Pin in every configuration read, the slot outputs, and one
 Set_Slot_Power_Limit on port k after each rise of its link and each write to
-its 64h. INTx messages on port 0 are not predicted one by one, because a
+its 64h. The model applies a configuration write when it is received, and the
+core before its completion is sent. A Set_Slot_Power_Limit made after a write
+to the upstream bridge's Secondary Bus Number is received and before its
+completion has left port 0 may therefore carry the Requester ID of the old or
+the new bus number, and one already waiting when the write is received may
+carry any bus number. INTx messages on port 0 are not predicted one by one, because a
 message may leave for a state that has already changed and be corrected by
 the next. Each one is checked as a step of a walk instead. It must flip the
 sent state of its wire to a value the aggregate held after the previous flip
