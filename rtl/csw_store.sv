@@ -85,11 +85,20 @@ module csw_store
   // ===========================================================================
   // Slot requests
   // ===========================================================================
+  // A pair skip depends on which banks the writers take, so it settles late.
+  // Every bank arbitrates its readers once for each guess of the pair skips,
+  // from request vectors formed per guess, and the real skips pick the
+  // grants last.
+  localparam int SKIPS = (PORTS - 1) / 2;
+  localparam int SKIP_W = (SKIPS > 0) ? SKIPS : 1;
+  localparam int GUESSES = 1 << SKIPS;
+
   logic                                     disc_rd_req;
   rd_op_e                                   disc_rd_op;
   logic   [         CELL_W-1:0]             disc_rd_cell;
   logic                                     disc_rd_gnt;
   logic                                     last_any;
+  logic   [            PORTS:0]             last_gnt;
   logic   [$clog2(PORTS+1)-1:0]             last_sel;
   logic   [            PORTS:0][CELL_W-1:0] last_cell;
 
@@ -114,13 +123,40 @@ module csw_store
   logic   [SLOTS-1:0]                rd_skip;
   logic   [SLOTS-1:0][   BANK_W-1:0] owe_bank;
 
+  // Bank of every request
+  logic   [   NW-1:0][    BANKS-1:0] wr_bank;
+  logic   [PORTS-1:0][    BANKS-1:0] rd_bank;
+  logic   [BANKS-1:0]                last_bank;
+
+  always_comb begin
+    last_bank = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int w = 0; w < NW; w++) begin
+        wr_bank[w][b] = i_wr_req[w] && (i_wr_cell[w][BANK_W-1:0] == BANK_W'(b));
+      end
+      for (int r = 0; r < PORTS; r++) begin
+        rd_bank[r][b] = i_rd_req[r] && (i_rd_cell[r][BANK_W-1:0] == BANK_W'(b));
+      end
+      for (int k = 0; k <= PORTS; k++) begin
+        last_bank[b] = last_bank[b] || (last_gnt[k] && (last_cell[k][BANK_W-1:0] == BANK_W'(b)));
+      end
+    end
+  end
+
+  // Banks of every slot, and of every reader slot for each guess
+  logic [  SLOTS-1:0][BANKS-1:0]            slot_wr_bank;
+  logic [GUESSES-1:0][SLOTS-1:0][BANKS-1:0] slot_rd_bank;
+  logic [GUESSES-1:0][SLOTS-1:0]            guess_sel;
+  logic [ SKIP_W-1:0]                       pair_skip;
+  logic [GUESSES-1:0]                       guess;
+
   // Banks a writer takes this cycle, known before any reader pick
-  logic   [BANKS-1:0][    SLOTS-1:0] bank_wr_req;
-  logic   [BANKS-1:0]                bank_owed;
-  logic   [BANKS-1:0]                bank_wr_owed;
-  logic   [BANKS-1:0]                bank_first;
-  logic   [BANKS-1:0]                bank_busy;
-  logic   [BANKS-1:0]                bank_rd_owe;
+  logic [  BANKS-1:0][SLOTS-1:0]            bank_wr_req;
+  logic [  BANKS-1:0]                       bank_owed;
+  logic [  BANKS-1:0]                       bank_wr_owed;
+  logic [  BANKS-1:0]                       bank_first;
+  logic [  BANKS-1:0]                       bank_busy;
+  logic [  BANKS-1:0]                       bank_rd_owe;
 
   // Pair members take turns, picked before the bank arbiters so the grant
   // stays in the request cycle. The turn passes only when the slot is granted.
@@ -141,17 +177,19 @@ module csw_store
         end
       end
 
-      assign wr_sel[s]  = i_wr_req[M1] && (!i_wr_req[M0] || turn_r);
-      assign wr_req[s]  = i_wr_req[M0] || i_wr_req[M1];
-      assign wr_cell[s] = wr_sel[s] ? i_wr_cell[M1] : i_wr_cell[M0];
-      assign wr_data[s] = wr_sel[s] ? i_wr_data[M1] : i_wr_data[M0];
-      assign wr_link[s] = wr_sel[s] ? i_wr_link[M1] : i_wr_link[M0];
+      assign wr_sel[s]       = i_wr_req[M1] && (!i_wr_req[M0] || turn_r);
+      assign wr_req[s]       = i_wr_req[M0] || i_wr_req[M1];
+      assign wr_cell[s]      = wr_sel[s] ? i_wr_cell[M1] : i_wr_cell[M0];
+      assign wr_data[s]      = wr_sel[s] ? i_wr_data[M1] : i_wr_data[M0];
+      assign wr_link[s]      = wr_sel[s] ? i_wr_link[M1] : i_wr_link[M0];
+      assign slot_wr_bank[s] = wr_sel[s] ? wr_bank[M1] : wr_bank[M0];
     end else begin : g_wr_one
-      assign wr_sel[s]  = 1'b0;
-      assign wr_req[s]  = i_wr_req[WM0];
-      assign wr_cell[s] = i_wr_cell[WM0];
-      assign wr_data[s] = i_wr_data[WM0];
-      assign wr_link[s] = i_wr_link[WM0];
+      assign wr_sel[s]       = 1'b0;
+      assign wr_req[s]       = i_wr_req[WM0];
+      assign wr_cell[s]      = i_wr_cell[WM0];
+      assign wr_data[s]      = i_wr_data[WM0];
+      assign wr_link[s]      = i_wr_link[WM0];
+      assign slot_wr_bank[s] = wr_bank[WM0];
     end
 
     // Reader slot
@@ -162,6 +200,11 @@ module csw_store
       assign rd_req[s]   = last_any;
       assign rd_cell[s]  = last_cell[last_sel];
       assign rd_op[s]    = (last_sel == '0) ? disc_rd_op : RD_FREE;
+
+      for (genvar g = 0; g < GUESSES; g++) begin : g_guess
+        assign guess_sel[g][s]    = 1'b0;
+        assign slot_rd_bank[g][s] = last_bank;
+      end
     end else if (M1 >= 0) begin : g_rd_pair
       logic turn_r;
       logic busy0;
@@ -190,6 +233,14 @@ module csw_store
       assign rd_req[s] = i_rd_req[M0] || i_rd_req[M1];
       assign rd_cell[s] = rd_sel[s] ? i_rd_cell[M1] : i_rd_cell[M0];
       assign rd_op[s] = rd_sel[s] ? i_rd_op[M1] : i_rd_op[M0];
+
+      // Pick of each guess, the real pick when the guess holds
+      for (genvar g = 0; g < GUESSES; g++) begin : g_guess
+        localparam logic GUESS_SKIP = 1'((g >> (s - 1)) & 1);
+
+        assign guess_sel[g][s]    = i_rd_req[M1] && (!i_rd_req[M0] || (turn_r != GUESS_SKIP));
+        assign slot_rd_bank[g][s] = guess_sel[g][s] ? rd_bank[M1] : rd_bank[M0];
+      end
     end else begin : g_rd_one
       assign rd_sel[s]   = 1'b0;
       assign rd_skip[s]  = 1'b0;
@@ -197,6 +248,11 @@ module csw_store
       assign rd_req[s]   = i_rd_req[M0];
       assign rd_cell[s]  = i_rd_cell[M0];
       assign rd_op[s]    = i_rd_op[M0];
+
+      for (genvar g = 0; g < GUESSES; g++) begin : g_guess
+        assign guess_sel[g][s]    = 1'b0;
+        assign slot_rd_bank[g][s] = rd_bank[M0];
+      end
     end
 
     assign wr_row[s]    = wr_cell[s][BANK_W+:ROW_W];
@@ -205,40 +261,87 @@ module csw_store
     assign rd_free[s]   = (rd_op[s] != RD_READ);
   end
 
-  // Member grants
+  // Real guess, from the skips of the pair slots
+  if (SKIPS > 0) begin : g_skips
+    assign pair_skip = rd_skip[SKIPS:1];
+  end else begin : g_no_skips
+    assign pair_skip = 1'b0;
+  end
+
   always_comb begin
-    for (int w = 0; w < NW; w++) begin
-      if (w == NW - 1) begin
-        o_wr_gnt[w] = wr_gnt[LAST];
-      end else begin
-        o_wr_gnt[w] = wr_gnt[port_slot(w)] && (wr_sel[port_slot(w)] == 1'(port_member(w)));
+    for (int g = 0; g < GUESSES; g++) begin
+      guess[g] = (32'(pair_skip) == g);
+    end
+  end
+
+  // Slot grants of each guess, and member grants of the real one
+  logic [BANKS-1:0][GUESSES-1:0][SLOTS-1:0] bank_wr_guess;
+  logic [BANKS-1:0][GUESSES-1:0][SLOTS-1:0] bank_rd_guess;
+  logic [GUESSES-1:0][SLOTS-1:0]            wr_gnt_guess;
+  logic [GUESSES-1:0][SLOTS-1:0]            rd_gnt_guess;
+
+  always_comb begin
+    wr_gnt_guess = '0;
+    rd_gnt_guess = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      wr_gnt_guess = wr_gnt_guess | bank_wr_guess[b];
+      rd_gnt_guess = rd_gnt_guess | bank_rd_guess[b];
+    end
+  end
+
+  always_comb begin
+    o_wr_gnt   = '0;
+    o_rd_gnt   = '0;
+    o_head_gnt = '0;
+    for (int g = 0; g < GUESSES; g++) begin
+      for (int w = 0; w < NW; w++) begin
+        if (w == NW - 1) begin
+          o_wr_gnt[w] = o_wr_gnt[w] || (guess[g] && wr_gnt_guess[g][LAST]);
+        end else begin
+          o_wr_gnt[w] = o_wr_gnt[w] || (guess[g] && wr_gnt_guess[g][port_slot(w)]
+                     && (wr_sel[port_slot(w)] == 1'(port_member(w))));
+        end
+      end
+      for (int r = 0; r < PORTS; r++) begin
+        o_rd_gnt[r]   = o_rd_gnt[r] || (guess[g] && rd_gnt_guess[g][port_slot(r)]
+                     && (guess_sel[g][port_slot(r)] == 1'(port_member(r))));
+        o_head_gnt[r] = o_head_gnt[r] || (guess[g] && rd_gnt_guess[g][LAST] && last_gnt[r+1]);
       end
     end
-    for (int r = 0; r < PORTS; r++) begin
-      o_rd_gnt[r] = rd_gnt[port_slot(r)] && (rd_sel[port_slot(r)] == 1'(port_member(r)));
-    end
   end
 
-  // Discard engine and head frees take turns on the last slot, and the turn
-  // passes only when the slot is granted.
-  csw_store_arb #(
-    .N(PORTS + 1)
-  ) u_last_arb (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_req    ({i_head_free, disc_rd_req}),
-    .i_advance(rd_gnt[LAST]),
-    .o_valid  (last_any),
-    .o_sel    (last_sel)
-  );
+  // Discard engine and head frees take turns on the last slot, round robin
+  // from the mask upward, and the turn passes only when the slot is granted.
+  logic [PORTS:0] last_req;
+  logic [PORTS:0] last_mask_r;
+  logic [PORTS:0] last_upper;
+  logic [PORTS:0] last_below;
 
-  assign disc_rd_gnt = rd_gnt[LAST] && (last_sel == '0);
+  assign last_req   = {i_head_free, disc_rd_req};
+  assign last_upper = last_req & last_mask_r;
+  assign last_any   = last_req != '0;
 
   always_comb begin
-    for (int r = 0; r < PORTS; r++) begin
-      o_head_gnt[r] = rd_gnt[LAST] && (32'(last_sel) == r + 1);
+    last_sel = '0;
+    for (int k = 0; k <= PORTS; k++) begin
+      last_below  = ((PORTS + 1)'(1) << k) - (PORTS + 1)'(1);
+      last_gnt[k] = (last_upper != '0) ? last_upper[k] && (last_upper & last_below) == '0
+                                       : last_req[k] && (last_req & last_below) == '0;
+      last_sel    = last_sel | (last_gnt[k] ? $bits(last_sel)'(k) : '0);
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_mask_r <= '1;
+    end else if (rd_gnt[LAST]) begin
+      for (int k = 0; k <= PORTS; k++) begin
+        last_mask_r[k] <= (last_gnt & (((PORTS + 1)'(1) << k) - (PORTS + 1)'(1))) != '0;
+      end
+    end
+  end
+
+  assign disc_rd_gnt = rd_gnt[LAST] && last_gnt[0];
 
   // ===========================================================================
   // Banks
@@ -259,9 +362,9 @@ module csw_store
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       for (int s = 0; s < SLOTS; s++) begin
-        bank_wr_req[b][s] = wr_req[s] && (wr_cell[s][BANK_W-1:0] == BANK_W'(b));
+        bank_wr_req[b][s] = slot_wr_bank[s][b];
       end
-      bank_first[b] = i_rd_req[0] && (i_rd_cell[0][BANK_W-1:0] == BANK_W'(b))
+      bank_first[b] = rd_bank[0][b]
                    && (bank_wr_req[b] & PAIR_WRITERS) != '0
                    && (bank_wr_req[b] & ~PAIR_WRITERS) == '0
                    && !bank_owed[b] && !bank_wr_owed[b];
@@ -274,8 +377,18 @@ module csw_store
     for (int b = 0; b < BANKS; b++) begin
       bank_rd_owe[b] = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
-        bank_rd_req[b][s] = rd_req[s] && (rd_cell[s][BANK_W-1:0] == BANK_W'(b));
-        bank_rd_owe[b]    = bank_rd_owe[b] || (rd_skip[s] && (owe_bank[s] == BANK_W'(b)));
+        bank_rd_owe[b] = bank_rd_owe[b] || (rd_skip[s] && (owe_bank[s] == BANK_W'(b)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        bank_rd_req[b][s] = 1'b0;
+        for (int g = 0; g < GUESSES; g++) begin
+          bank_rd_req[b][s] = bank_rd_req[b][s] || (guess[g] && slot_rd_bank[g][s][b]);
+        end
       end
     end
   end
@@ -290,10 +403,20 @@ module csw_store
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [GUESSES-1:0][SLOTS-1:0] rd_req_guess;
+
+    always_comb begin
+      for (int g = 0; g < GUESSES; g++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          rd_req_guess[g][s] = slot_rd_bank[g][s][b];
+        end
+      end
+    end
+
     csw_store_bank #(
-      .WSLOTS(SLOTS),
-      .RSLOTS(SLOTS),
-      .ROWS  (ROWS)
+      .SLOTS  (SLOTS),
+      .ROWS   (ROWS),
+      .GUESSES(GUESSES)
     ) u_bank (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -302,13 +425,16 @@ module csw_store
       .i_wr_data    (wr_data),
       .i_wr_link    (wr_link),
       .o_wr_gnt     (bank_wr_gnt[b]),
+      .o_wr_guess_gnt(bank_wr_guess[b]),
       .i_rd_req     (bank_rd_req[b]),
+      .i_rd_guess_req(rd_req_guess),
       .i_rd_row     (rd_row),
       .i_rd_access  (rd_access),
       .i_rd_free    (rd_free),
       .i_rd_owe     (bank_rd_owe[b]),
       .i_rd_first   (bank_first[b]),
       .o_rd_gnt     (bank_rd_gnt[b]),
+      .o_rd_guess_gnt(bank_rd_guess[b]),
       .o_reader_owed(bank_owed[b]),
       .o_writer_owed(bank_wr_owed[b]),
       .o_rd_data    (bank_data[b]),
