@@ -82,6 +82,15 @@ module csw_store
     return (port == 0) ? 0 : (port - 1) % 2;
   endfunction
 
+  function automatic int writer_slot(input int writer);
+    return (writer == NW - 1) ? LAST : port_slot(writer);
+  endfunction
+
+  // Egress 0 goes ahead of the pair writers on a bank that owes neither
+  // group, never ahead of ingress 0 or the local writer. Both groups' owed
+  // flags keep the alternation under contention, so no wait bound grows.
+  localparam logic [SLOTS-1:0] PAIR_WRITERS = {1'b0, {(SLOTS - 2) {1'b1}}, 1'b0};
+
   // ===========================================================================
   // Slot requests
   // ===========================================================================
@@ -123,7 +132,8 @@ module csw_store
   logic   [SLOTS-1:0]                rd_skip;
   logic   [SLOTS-1:0][   BANK_W-1:0] owe_bank;
 
-  // Bank of every request
+  // Bank of every request, and writers picked in their slot
+  logic   [   NW-1:0]                wr_pick;
   logic   [   NW-1:0][    BANKS-1:0] wr_bank;
   logic   [PORTS-1:0][    BANKS-1:0] rd_bank;
   logic   [BANKS-1:0]                last_bank;
@@ -155,7 +165,6 @@ module csw_store
   logic [  BANKS-1:0]                       bank_owed;
   logic [  BANKS-1:0]                       bank_wr_owed;
   logic [  BANKS-1:0]                       bank_first;
-  logic [  BANKS-1:0]                       bank_busy;
   logic [  BANKS-1:0]                       bank_rd_owe;
 
   // Pair members take turns, picked before the bank arbiters so the grant
@@ -182,13 +191,17 @@ module csw_store
       assign wr_cell[s]      = wr_sel[s] ? i_wr_cell[M1] : i_wr_cell[M0];
       assign wr_data[s]      = wr_sel[s] ? i_wr_data[M1] : i_wr_data[M0];
       assign wr_link[s]      = wr_sel[s] ? i_wr_link[M1] : i_wr_link[M0];
-      assign slot_wr_bank[s] = wr_sel[s] ? wr_bank[M1] : wr_bank[M0];
+      assign wr_pick[M0]     = i_wr_req[M0] && !(i_wr_req[M1] && turn_r);
+      assign wr_pick[M1]     = i_wr_req[M1] && !(i_wr_req[M0] && !turn_r);
+      assign slot_wr_bank[s] = (wr_bank[M0] & {BANKS{wr_pick[M0]}})
+                             | (wr_bank[M1] & {BANKS{wr_pick[M1]}});
     end else begin : g_wr_one
       assign wr_sel[s]       = 1'b0;
       assign wr_req[s]       = i_wr_req[WM0];
       assign wr_cell[s]      = i_wr_cell[WM0];
       assign wr_data[s]      = i_wr_data[WM0];
       assign wr_link[s]      = i_wr_link[WM0];
+      assign wr_pick[WM0]    = i_wr_req[WM0];
       assign slot_wr_bank[s] = wr_bank[WM0];
     end
 
@@ -206,10 +219,12 @@ module csw_store
         assign slot_rd_bank[g][s] = last_bank;
       end
     end else if (M1 >= 0) begin : g_rd_pair
-      logic turn_r;
-      logic busy0;
-      logic busy1;
-      logic skip;
+      logic              turn_r;
+      logic [       1:0] busy;
+      logic [BANK_W-1:0] member_bank;
+      logic              writers_win;
+      logic              pairs_win;
+      logic              skip;
 
       always_ff @(posedge i_clk) begin
         if (!i_rst_n) begin
@@ -222,10 +237,24 @@ module csw_store
       // Pass over the preferred member when a writer holds its bank and the
       // other member's bank is free. The cycle was lost to that member anyway,
       // and its bank owes it the next cycle, so its wait does not grow.
-      assign busy0 = bank_busy[i_rd_cell[M0][BANK_W-1:0]];
-      assign busy1 = bank_busy[i_rd_cell[M1][BANK_W-1:0]];
+      // A member's bank is busy when a picked writer asks for it and the
+      // writers win it, compared writer by writer to keep the path short.
+      always_comb begin
+        for (int m = 0; m < 2; m++) begin
+          member_bank = i_rd_cell[(m == 0) ? M0 : M1][BANK_W-1:0];
+          writers_win = bank_wr_owed[member_bank] || !bank_owed[member_bank];
+          pairs_win   = bank_wr_owed[member_bank] || (!bank_owed[member_bank]
+                     && !(i_rd_req[0] && i_rd_cell[0][BANK_W-1:0] == member_bank));
+          busy[m]     = 1'b0;
+          for (int w = 0; w < NW; w++) begin
+            busy[m] = busy[m] || (wr_pick[w] && i_wr_cell[w][BANK_W-1:0] == member_bank
+                               && (PAIR_WRITERS[writer_slot(w)] ? pairs_win : writers_win));
+          end
+        end
+      end
+
       assign skip        = i_rd_req[M0] && i_rd_req[M1]
-                        && (turn_r ? (busy1 && !busy0) : (busy0 && !busy1));
+                        && (turn_r ? (busy[1] && !busy[0]) : (busy[0] && !busy[1]));
       assign rd_skip[s] = skip;
       assign owe_bank[s] = turn_r ? i_rd_cell[M1][BANK_W-1:0] : i_rd_cell[M0][BANK_W-1:0];
 
@@ -239,7 +268,8 @@ module csw_store
         localparam logic GUESS_SKIP = 1'((g >> (s - 1)) & 1);
 
         assign guess_sel[g][s]    = i_rd_req[M1] && (!i_rd_req[M0] || (turn_r != GUESS_SKIP));
-        assign slot_rd_bank[g][s] = guess_sel[g][s] ? rd_bank[M1] : rd_bank[M0];
+        assign slot_rd_bank[g][s] = (rd_bank[M0] & {BANKS{!(i_rd_req[M1] && (turn_r != GUESS_SKIP))}})
+                                  | (rd_bank[M1] & {BANKS{!(i_rd_req[M0] && (turn_r == GUESS_SKIP))}});
       end
     end else begin : g_rd_one
       assign rd_sel[s]   = 1'b0;
@@ -354,11 +384,6 @@ module csw_store
   logic  [BANKS-1:0]                bank_free_valid;
   logic  [BANKS-1:0][    ROW_W-1:0] bank_free_row;
 
-  // Egress 0 goes ahead of the pair writers on a bank that owes neither
-  // group, never ahead of ingress 0 or the local writer. Both groups' owed
-  // flags keep the alternation under contention, so no wait bound grows.
-  localparam logic [SLOTS-1:0] PAIR_WRITERS = {1'b0, {(SLOTS - 2) {1'b1}}, 1'b0};
-
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       for (int s = 0; s < SLOTS; s++) begin
@@ -368,8 +393,6 @@ module csw_store
                    && (bank_wr_req[b] & PAIR_WRITERS) != '0
                    && (bank_wr_req[b] & ~PAIR_WRITERS) == '0
                    && !bank_owed[b] && !bank_wr_owed[b];
-      bank_busy[b]  = (bank_wr_req[b] != '0)
-                   && (bank_wr_owed[b] || (!bank_owed[b] && !bank_first[b]));
     end
   end
 
