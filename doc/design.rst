@@ -128,6 +128,17 @@ The slot's cell, data and link come from the chosen member through one 2:1
 multiplexer, and every bank has one 4:1 write multiplexer over the four
 writer slots.
 
+Each grant must fit between the input and output delays of the layout
+(section 13.2), so the scheduler is built to keep the pair skips off most of
+the grant path. A member's bank is found busy by comparing it with the bank
+of each writer picked in its slot, not through the banks' own flags. Every
+bank arbitrates its readers once for each of the four combinations of the two
+pair skips, from the request vector that combination gives, and the real
+skips select the grants of the ports as the last step. The state and the
+macro access of a bank follow the real requests. The round robins of the
+writer slots, the reader slots and the last reader slot give one-hot grants,
+and each keeps a mask of the slots at or above its priority position.
+
 At 95% of both links of a pair, the pick avoids about a third of the slot
 cycles that were lost to writers. It costs about 90 cells in the store.
 
