@@ -186,13 +186,13 @@ module csw_store
         end
       end
 
-      assign wr_sel[s]       = i_wr_req[M1] && (!i_wr_req[M0] || turn_r);
-      assign wr_req[s]       = i_wr_req[M0] || i_wr_req[M1];
-      assign wr_cell[s]      = wr_sel[s] ? i_wr_cell[M1] : i_wr_cell[M0];
-      assign wr_data[s]      = wr_sel[s] ? i_wr_data[M1] : i_wr_data[M0];
-      assign wr_link[s]      = wr_sel[s] ? i_wr_link[M1] : i_wr_link[M0];
-      assign wr_pick[M0]     = i_wr_req[M0] && !(i_wr_req[M1] && turn_r);
-      assign wr_pick[M1]     = i_wr_req[M1] && !(i_wr_req[M0] && !turn_r);
+      assign wr_sel[s] = i_wr_req[M1] && (!i_wr_req[M0] || turn_r);
+      assign wr_req[s] = i_wr_req[M0] || i_wr_req[M1];
+      assign wr_cell[s] = wr_sel[s] ? i_wr_cell[M1] : i_wr_cell[M0];
+      assign wr_data[s] = wr_sel[s] ? i_wr_data[M1] : i_wr_data[M0];
+      assign wr_link[s] = wr_sel[s] ? i_wr_link[M1] : i_wr_link[M0];
+      assign wr_pick[M0] = i_wr_req[M0] && !(i_wr_req[M1] && turn_r);
+      assign wr_pick[M1] = i_wr_req[M1] && !(i_wr_req[M0] && !turn_r);
       assign slot_wr_bank[s] = (wr_bank[M0] & {BANKS{wr_pick[M0]}})
                              | (wr_bank[M1] & {BANKS{wr_pick[M1]}});
     end else begin : g_wr_one
@@ -241,11 +241,11 @@ module csw_store
       // writers win it, compared writer by writer to keep the path short.
       always_comb begin
         for (int m = 0; m < 2; m++) begin
-          member_bank = i_rd_cell[(m == 0) ? M0 : M1][BANK_W-1:0];
+          member_bank = (m == 0) ? i_rd_cell[M0][BANK_W-1:0] : i_rd_cell[M1][BANK_W-1:0];
           writers_win = bank_wr_owed[member_bank] || !bank_owed[member_bank];
           pairs_win   = bank_wr_owed[member_bank] || (!bank_owed[member_bank]
                      && !(i_rd_req[0] && i_rd_cell[0][BANK_W-1:0] == member_bank));
-          busy[m]     = 1'b0;
+          busy[m] = 1'b0;
           for (int w = 0; w < NW; w++) begin
             busy[m] = busy[m] || (wr_pick[w] && i_wr_cell[w][BANK_W-1:0] == member_bank
                                && (PAIR_WRITERS[writer_slot(w)] ? pairs_win : writers_win));
@@ -267,7 +267,7 @@ module csw_store
       for (genvar g = 0; g < GUESSES; g++) begin : g_guess
         localparam logic GUESS_SKIP = 1'((g >> (s - 1)) & 1);
 
-        assign guess_sel[g][s]    = i_rd_req[M1] && (!i_rd_req[M0] || (turn_r != GUESS_SKIP));
+        assign guess_sel[g][s] = i_rd_req[M1] && (!i_rd_req[M0] || (turn_r != GUESS_SKIP));
         assign slot_rd_bank[g][s] = (rd_bank[M0] & {BANKS{!(i_rd_req[M1] && (turn_r != GUESS_SKIP))}})
                                   | (rd_bank[M1] & {BANKS{!(i_rd_req[M0] && (turn_r == GUESS_SKIP))}});
       end
@@ -305,10 +305,10 @@ module csw_store
   end
 
   // Slot grants of each guess, and member grants of the real one
-  logic [BANKS-1:0][GUESSES-1:0][SLOTS-1:0] bank_wr_guess;
-  logic [BANKS-1:0][GUESSES-1:0][SLOTS-1:0] bank_rd_guess;
-  logic [GUESSES-1:0][SLOTS-1:0]            wr_gnt_guess;
-  logic [GUESSES-1:0][SLOTS-1:0]            rd_gnt_guess;
+  logic [  BANKS-1:0][GUESSES-1:0][SLOTS-1:0] bank_wr_guess;
+  logic [  BANKS-1:0][GUESSES-1:0][SLOTS-1:0] bank_rd_guess;
+  logic [GUESSES-1:0][  SLOTS-1:0]            wr_gnt_guess;
+  logic [GUESSES-1:0][  SLOTS-1:0]            rd_gnt_guess;
 
   always_comb begin
     wr_gnt_guess = '0;
@@ -328,13 +328,13 @@ module csw_store
         if (w == NW - 1) begin
           o_wr_gnt[w] = o_wr_gnt[w] || (guess[g] && wr_gnt_guess[g][LAST]);
         end else begin
-          o_wr_gnt[w] = o_wr_gnt[w] || (guess[g] && wr_gnt_guess[g][port_slot(w)]
-                     && (wr_sel[port_slot(w)] == 1'(port_member(w))));
+          o_wr_gnt[w] = o_wr_gnt[w] || (guess[g] && wr_gnt_guess[g][port_slot(w)] &&
+                                        (wr_sel[port_slot(w)] == 1'(port_member(w))));
         end
       end
       for (int r = 0; r < PORTS; r++) begin
-        o_rd_gnt[r]   = o_rd_gnt[r] || (guess[g] && rd_gnt_guess[g][port_slot(r)]
-                     && (guess_sel[g][port_slot(r)] == 1'(port_member(r))));
+        o_rd_gnt[r] = o_rd_gnt[r] || (guess[g] && rd_gnt_guess[g][port_slot(r)] &&
+                                      (guess_sel[g][port_slot(r)] == 1'(port_member(r))));
         o_head_gnt[r] = o_head_gnt[r] || (guess[g] && rd_gnt_guess[g][LAST] && last_gnt[r+1]);
       end
     end
@@ -354,10 +354,10 @@ module csw_store
   always_comb begin
     last_sel = '0;
     for (int k = 0; k <= PORTS; k++) begin
-      last_below  = ((PORTS + 1)'(1) << k) - (PORTS + 1)'(1);
+      last_below = ((PORTS + 1)'(1) << k) - (PORTS + 1)'(1);
       last_gnt[k] = (last_upper != '0) ? last_upper[k] && (last_upper & last_below) == '0
                                        : last_req[k] && (last_req & last_below) == '0;
-      last_sel    = last_sel | (last_gnt[k] ? $bits(last_sel)'(k) : '0);
+      last_sel = last_sel | (last_gnt[k] ? $bits(last_sel)'(k) : '0);
     end
   end
 
@@ -441,29 +441,29 @@ module csw_store
       .ROWS   (ROWS),
       .GUESSES(GUESSES)
     ) u_bank (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_wr_req     (bank_wr_req[b]),
-      .i_wr_row     (wr_row),
-      .i_wr_data    (wr_data),
-      .i_wr_link    (wr_link),
-      .o_wr_gnt     (bank_wr_gnt[b]),
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_wr_req      (bank_wr_req[b]),
+      .i_wr_row      (wr_row),
+      .i_wr_data     (wr_data),
+      .i_wr_link     (wr_link),
+      .o_wr_gnt      (bank_wr_gnt[b]),
       .o_wr_guess_gnt(bank_wr_guess[b]),
-      .i_rd_req     (bank_rd_req[b]),
+      .i_rd_req      (bank_rd_req[b]),
       .i_rd_guess_req(rd_req_guess),
-      .i_rd_row     (rd_row),
-      .i_rd_access  (rd_access),
-      .i_rd_free    (rd_free),
-      .i_rd_owe     (bank_rd_owe[b]),
-      .i_rd_first   (bank_first[b]),
-      .o_rd_gnt     (bank_rd_gnt[b]),
+      .i_rd_row      (rd_row),
+      .i_rd_access   (rd_access),
+      .i_rd_free     (rd_free),
+      .i_rd_owe      (bank_rd_owe[b]),
+      .i_rd_first    (bank_first[b]),
+      .o_rd_gnt      (bank_rd_gnt[b]),
       .o_rd_guess_gnt(bank_rd_guess[b]),
-      .o_reader_owed(bank_owed[b]),
-      .o_writer_owed(bank_wr_owed[b]),
-      .o_rd_data    (bank_data[b]),
-      .o_rd_link    (bank_link[b]),
-      .o_free_valid (bank_free_valid[b]),
-      .o_free_row   (bank_free_row[b])
+      .o_reader_owed (bank_owed[b]),
+      .o_writer_owed (bank_wr_owed[b]),
+      .o_rd_data     (bank_data[b]),
+      .o_rd_link     (bank_link[b]),
+      .o_free_valid  (bank_free_valid[b]),
+      .o_free_row    (bank_free_row[b])
     );
   end
 
@@ -684,6 +684,26 @@ module csw_store
   ) <= 1);
   a_bank_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_free_bad == '0);
+
+  // The port grants of the real guess agree with the banks' real grants
+  logic [   NW-1:0] wr_gnt_real;
+  logic [PORTS-1:0] rd_gnt_real;
+  logic [PORTS-1:0] head_gnt_real;
+
+  always_comb begin
+    for (int w = 0; w < NW; w++) begin
+      wr_gnt_real[w] = wr_gnt[writer_slot(w)] &&
+          (w == NW - 1 || wr_sel[writer_slot(w)] == 1'(port_member(w)));
+    end
+    for (int r = 0; r < PORTS; r++) begin
+      rd_gnt_real[r]   = rd_gnt[port_slot(r)] && (rd_sel[port_slot(r)] == 1'(port_member(r)));
+      head_gnt_real[r] = rd_gnt[LAST] && last_gnt[r+1];
+    end
+  end
+
+  a_guess_real :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_gnt == wr_gnt_real && o_rd_gnt == rd_gnt_real && o_head_gnt == head_gnt_real);
 
   // A cell freed at its read grant is written again only after its data has
   // been registered, so the allocation pipeline must stay longer than RD_LAT.

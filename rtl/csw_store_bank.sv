@@ -14,25 +14,25 @@ module csw_store_bank
   input logic i_rst_n,
 
   // Writer slots
-  input  logic  [ SLOTS-1:0]                i_wr_req,
-  input  logic  [ SLOTS-1:0][    ROW_W-1:0] i_wr_row,
-  input  logic  [ SLOTS-1:0][CELL_BITS-1:0] i_wr_data,
-  input  link_t [ SLOTS-1:0]                i_wr_link,
-  output logic  [ SLOTS-1:0]                o_wr_gnt,
-  output logic  [GUESSES-1:0][   SLOTS-1:0] o_wr_guess_gnt,
+  input  logic  [  SLOTS-1:0]                i_wr_req,
+  input  logic  [  SLOTS-1:0][    ROW_W-1:0] i_wr_row,
+  input  logic  [  SLOTS-1:0][CELL_BITS-1:0] i_wr_data,
+  input  link_t [  SLOTS-1:0]                i_wr_link,
+  output logic  [  SLOTS-1:0]                o_wr_gnt,
+  output logic  [GUESSES-1:0][    SLOTS-1:0] o_wr_guess_gnt,
 
   // Reader slots, and their requests for each guess of the pair skips
-  input  logic [ SLOTS-1:0]             i_rd_req,
+  input  logic [  SLOTS-1:0]            i_rd_req,
   input  logic [GUESSES-1:0][SLOTS-1:0] i_rd_guess_req,
-  input  logic [ SLOTS-1:0][ ROW_W-1:0] i_rd_row,
-  input  logic [ SLOTS-1:0]             i_rd_access,
-  input  logic [ SLOTS-1:0]             i_rd_free,
-  input  logic                           i_rd_owe,
-  input  logic                           i_rd_first,
-  output logic [ SLOTS-1:0]             o_rd_gnt,
+  input  logic [  SLOTS-1:0][ROW_W-1:0] i_rd_row,
+  input  logic [  SLOTS-1:0]            i_rd_access,
+  input  logic [  SLOTS-1:0]            i_rd_free,
+  input  logic                          i_rd_owe,
+  input  logic                          i_rd_first,
+  output logic [  SLOTS-1:0]            o_rd_gnt,
   output logic [GUESSES-1:0][SLOTS-1:0] o_rd_guess_gnt,
-  output logic                           o_reader_owed,
-  output logic                           o_writer_owed,
+  output logic                          o_reader_owed,
+  output logic                          o_writer_owed,
 
   output logic  [CELL_BITS-1:0] o_rd_data,
   output link_t                 o_rd_link,
@@ -57,33 +57,33 @@ module csw_store_bank
   //
   // The pair skips settle late, so the readers are also arbitrated once for
   // every guess of them, and the store picks the grants of the real guess.
-  logic                           writer_any;
-  logic [ SLOTS-1:0]              writer_mask_r;
-  logic [ SEL_W-1:0]             writer_sel;
-  logic [ SLOTS-1:0]             writer_gnt;
-  logic [ SLOTS-1:0]             reader_mask_r;
-  logic [ SLOTS-1:0]             reader_req;
-  logic [ SLOTS-1:0]             reader_gnt;
+  logic                          writer_any;
+  logic [  SLOTS-1:0]            writer_mask_r;
+  logic [  SEL_W-1:0]            writer_sel;
+  logic [  SLOTS-1:0]            writer_gnt;
+  logic [  SLOTS-1:0]            reader_mask_r;
+  logic [  SLOTS-1:0]            reader_req;
+  logic [  SLOTS-1:0]            reader_gnt;
   logic [GUESSES-1:0][SLOTS-1:0] guess_req;
   logic [GUESSES-1:0][SLOTS-1:0] guess_gnt;
-  logic                           reader_any;
-  logic                           reader_turn;
-  logic [ SEL_W-1:0]             reader_sel;
-  logic                           reader_owed_r;
-  logic                           writer_owed_r;
-  logic                           writer_due;
-  logic                           reader_may;
+  logic                          reader_any;
+  logic                          reader_turn;
+  logic [  SEL_W-1:0]            reader_sel;
+  logic                          reader_owed_r;
+  logic                          writer_owed_r;
+  logic                          writer_due;
+  logic                          reader_may;
 
   // One-hot round robin from the mask upward, then wrap to the lowest request.
   // The mask marks the slots at or above the priority position.
   function automatic logic [SLOTS-1:0] round_robin(input logic [SLOTS-1:0] request,
-                                                    input logic [SLOTS-1:0] mask);
+                                                   input logic [SLOTS-1:0] mask);
     logic [SLOTS-1:0] upper;
     logic [SLOTS-1:0] below;
 
     upper = request & mask;
     for (int i = 0; i < SLOTS; i++) begin
-      below          = (SLOTS'(1) << i) - SLOTS'(1);
+      below = (SLOTS'(1) << i) - SLOTS'(1);
       round_robin[i] = (upper != '0) ? upper[i] && (upper & below) == '0
                                      : request[i] && (request & below) == '0;
     end
@@ -131,10 +131,10 @@ module csw_store_bank
   // The same grant for every guess, for the grant outputs only
   always_comb begin
     for (int g = 0; g < GUESSES; g++) begin
-      guess_req[g]         = i_rd_first ? SLOTS'(1) : i_rd_guess_req[g];
-      guess_gnt[g]         = round_robin(guess_req[g], reader_mask_r);
-      o_rd_guess_gnt[g]    = guess_gnt[g] & {SLOTS{guess_req[g] != '0 && reader_may}};
-      o_wr_guess_gnt[g]    = writer_gnt & {SLOTS{!(guess_req[g] != '0 && reader_may)}};
+      guess_req[g]      = i_rd_first ? SLOTS'(1) : i_rd_guess_req[g];
+      guess_gnt[g]      = round_robin(guess_req[g], reader_mask_r);
+      o_rd_guess_gnt[g] = guess_gnt[g] & {SLOTS{guess_req[g] != '0 && reader_may}};
+      o_wr_guess_gnt[g] = writer_gnt & {SLOTS{!(guess_req[g] != '0 && reader_may)}};
     end
   end
 
@@ -216,8 +216,7 @@ module csw_store_bank
   // ===========================================================================
 `ifndef SYNTHESIS
   a_one_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones({o_wr_gnt, o_rd_gnt}) <= 1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones({o_wr_gnt, o_rd_gnt}) <= 1);
   a_no_idle_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(writer_any || reader_any) || ram_ce || o_free_valid);
