@@ -61,3 +61,7 @@ export MACRO_PLACE_HALO    = 5 5
 # pairs
 export IO_PLACER_H         = M4 M6
 export IO_PLACER_V         = M5 M7
+
+# A unit whose port paths need its pins kept together has its own pin
+# constraints (pins_<unit>.tcl)
+export IO_CONSTRAINTS      = $(wildcard $(SYN_DIR)/pins_$(DESIGN_NICKNAME).tcl)
