@@ -2070,6 +2070,19 @@ A unit alone has far more ports for its area than the whole design
 (``csw_err`` has 1,686 on a 144 um edge), so pins are placed on M4 and M6
 horizontally and on M5 and M7 vertically.
 
+The grants of ``csw_store`` depend on requests of the same cycle (section
+2.2), so the pins of its scheduler are kept together. ``syn/pins_csw_store.tcl``
+places the request, cell, grant and discard handshake pins in a 20 um stretch
+in the middle of the bottom edge, and the preallocation, upstream cell and
+free count outputs in the 22 um beside it. Those outputs are registered, but
+the free lists behind them take the granted cells in the grant cycle, and
+their pins draw that logic towards the scheduler. The data buses are left to
+the pin placer. With every pin placed freely among some 5,000 data pins, the
+port buffers and their wires took about 150 ps of the 667 ps between the port
+delays in ``make pnr-store``. ``syn/config.mk`` passes a file
+``syn/pins_<unit>.tcl`` to the flow as ``IO_CONSTRAINTS`` only for a unit
+that has one.
+
 13.3 Pass Criteria
 ------------------
 
