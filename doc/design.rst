@@ -1231,6 +1231,10 @@ Receive idle (received bits,      50    Each receipt and return until the
 link, 6-bit counters)                   restart of the port
 ================================= ===== ======================================
 
+In the 8 growable classes the received bit of the receive idle logic and
+bit 0 of the growth state's received count load the same input with the
+same reset, so a flattening synthesis can keep one flop for both.
+
 The partner counters take 40 bits per class, 600 flops in all, and none can
 go. The base specification's limits are modular 8-bit and 12-bit counts, so
 each UpdateFC needs the credits consumed to the same width, and the launch
@@ -1894,10 +1898,9 @@ egress output register and skid cells, whose enables come from flops and
 first synthesis of this release missed by 4.5 ps on a path from the
 ``link_up`` input through the growth judgement of flow control to its step
 registers, and the judgement now uses the link state registered one cycle
-earlier (section 5). The received counts took the same path to the step
-registers and, through logic that synthesis shared, to ``o_rx_idle``, which
-failed the layout of ``csw_fc`` alone (section 13.4), so they are registered
-too. The flow keeps 16,872 flops in the default build and
+earlier. The received counts took the same path to the step registers and,
+through logic that synthesis shared, to ``o_rx_idle``, which failed the
+layout of ``csw_fc`` alone (section 13.4). The flow keeps 16,872 flops in the default build and
 16,665 in the minimum build.
 
 11. Port Services
@@ -2067,9 +2070,10 @@ distinct parameter set of an instance is one layout, and a unit that holds
 fakeram macros is laid out with them. The Makefile holds the table of units
 and passes the module name and its parameters to the flow as
 ``DESIGN_NAME`` and ``VERILOG_TOP_PARAMS``. Each unit is also a target of its
-own (``make pnr-queue``), builds under ``build/pnr/<unit>`` with three cores
-(``PNR_CORES``), and ends with the check of section 13.3. ``make -k pnr``
-goes on past a unit that fails.
+own (``make pnr-queue``), builds under ``build/pnr/<unit>`` with as many
+threads as the machine has cores (``PNR_CORES``), and ends with the check of
+section 13.3. ``make pnr`` lays out the units one after another, goes on past
+a unit that fails, and fails at the end with the list of failed units.
 
 13.1 Units
 ----------

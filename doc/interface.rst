@@ -234,8 +234,11 @@ returned to port n when the TLP leaves the store: when it has been transmitted,
 dropped, or answered by the switch. The posted and completion classes of ports
 1 to 4 also grow from a shared pool of 12 steps, each of one header and 32
 data credits, up to a cap of 9 headers and 288 data credits per class. A class
-grows when its partner reaches the limit it was sent within 288 cycles of the
-UpdateFC, or holds no credit at all. The pool is shared evenly among the
+grows when its partner reaches the limit it was sent within 280 cycles of the
+acknowledged UpdateFC (224 cycles once a later UpdateFC has raised the
+limit), or holds no credit at all. A partner that reaches the limit 281 to
+288 cycles after the acknowledge (225 to 232 after a raise) may or may not
+cause growth. The pool is shared evenly among the
 classes stalled lately, and while the pool is empty a class above its share
 gives back one step for each of its departing TLPs of 32 data credits, whose
 return is then withheld from its limit (design specification, section 5.2).
