@@ -22,8 +22,10 @@ the requirements, the plan and the design specification while its RTL was
 being written, with findings RV-01 to RV-11. The stale link state (a
 ``link_up`` left high across a reset, interface specification, section 5.1)
 was reviewed from the requirements, the interface specification and its RTL
-change, with findings LR-01 to LR-03. The last column names the test or
-run that covers each finding, or says what is still missing. Severity is
+change, with findings LR-01 to LR-03. The change of the growth judgement
+to registered counts was reviewed from the requirements, the design
+specification and its RTL change, with findings FR-01 to FR-05. The last
+column names the test or run that covers each finding, or says what is still missing. Severity is
 critical (data loss, hang or a missed target by design), major (a wrong result
 in a reachable case) or minor.
 
@@ -673,6 +675,49 @@ The findings are listed in the following table.
      - ``test_flush_ur_extended_tags``, ``test_cfg_extended_tags``; unit cases
        ``test_extended_tags`` (configuration space and local writer) and
        ``test_flush_extended_tags`` (egress).
+   * - IR-14
+     - ``csw_fc`` laid out alone: ``o_rx_idle``, which the RTL forms from
+       flops only, missed setup by 322 ps after synthesis on a path from
+       ``i_cr_hdr``, because synthesis built the stage's port decode from the
+       node that also enables the limits behind the growth judgement. The
+       real paths from ``i_cr_hdr`` to the step registers missed by 45 ps.
+     - critical
+     - The judgement reads the received counts registered one cycle earlier,
+       and a per-port stage flop drives ``o_rx_idle`` and the return count.
+     - ``make pnr-fc``; unit case ``test_spent_count_seen_late``;
+       ``test_fc_edges``.
+   * - IR-15
+     - ``csw_store`` laid out alone: every grant depends on requests of the
+       same cycle through the bank scheduler, and the worst input to output
+       path took 835 ps after synthesis against the 667 ps between the port
+       delays, and more after placement.
+     - critical
+     - The scheduler arbitrates each bank once per guess of the pair skips
+       with one-hot round robins, proved equal to the previous scheduler
+       at the default parameters, and the scheduler pins are kept together
+       (``syn/pins_csw_store.tcl``). The unit still misses setup, so the
+       grants need a registered form (known issue).
+     - ``make pnr-store`` (fails, known issue).
+   * - IR-16
+     - ``csw_store`` laid out alone: the free count, the fresh counter and
+       the preallocated cells were updated from the late write grants in
+       the grant cycle and missed setup by up to 42 ps after synthesis.
+     - major
+     - Each update is built with and without the pop and the grant selects
+       it last; the pops and frees are registered as they are and added to
+       the count at the output.
+     - ``make pnr-store`` endpoints of ``u_free``; ``test_store`` unit
+       builds; ``make formal`` store proofs.
+   * - IR-17
+     - With the traffic moved by a cycle, a slot power message made after a
+       Secondary Bus Number write was received and before its completion
+       was sent carried the old bus number, and the reference model expected
+       the new one, so ``test_stale_core_reset`` failed at seeds 1, 3 and 6.
+     - minor
+     - The model accepts the old or the new bus number while the write's
+       completion has not left port 0, as the interface specification
+       allows. The RTL is unchanged.
+     - ``test_stale_link`` at seeds 1 to 7; model self-checks.
    * - LR-01
      - Link Disable with the lists empty and a link layer that drops
        ``link_up`` 50 cycles after ``link_enable`` falls: the flush bound of
@@ -699,3 +744,38 @@ The findings are listed in the following table.
        ``i_rst_n`` is sampled low. The RTL is unchanged.
      - ``test_reset`` (reset outputs checked from that edge) and the strict
        port checks of ``test_stale_link``.
+   * - FR-01
+     - Design specification section 13.4 still said that ``csw_fc`` judges
+       growth from ``i_cr_hdr`` in the cycle it arrives, against sections
+       5.2 and 10.
+     - minor
+     - Section 13.4 gives the layout of the changed RTL.
+     - Reading of the design specification; ``make pnr-fc``.
+   * - FR-02
+     - The README's known issue still gave the unregistered growth
+       judgement as the cause of the ``csw_fc`` layout miss.
+     - minor
+     - The known issue is removed, and the layout results give the rerun.
+     - Reading of the README.
+   * - FR-03
+     - Section 10 and the flop figures predated the 48 count flops and the
+       per-port stage flops, and the register table counts the received
+       count's bit 0 beside the receive idle's bit, which synthesis merges.
+     - minor
+     - The figures are measured again (``make size``, ``make synth``), and
+       the register table notes the shared bit.
+     - ``make size``, ``make synth``.
+   * - FR-04
+     - The interface specification gave a growth deadline of 288 cycles,
+       while the judgement sees every count reached within 280 cycles (224
+       after a raise) and only may see one reached up to 288 (232), so a
+       test written from it could expect growth that need not come.
+     - minor
+     - Section 4.1 of the interface specification gives both bounds.
+     - Reading of the interface specification; ``test_fc_edges``.
+   * - FR-05
+     - Section 10 of the design specification stated the registered counts
+       twice.
+     - minor
+     - One sentence is kept.
+     - Reading of the design specification.
