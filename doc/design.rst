@@ -145,11 +145,6 @@ cycles that were lost to writers. It costs about 90 cells in the store.
 The last reader slot is shared by the discard engine and the head frees of
 the five egress ports. One of the six requests is picked by round robin
 before the bank arbiters, and the turn passes only when the slot is granted.
-A head free and its cell are registered before the pick, so a head free is
-granted in the cycle after it is raised at the earliest and the head free
-inputs reach only flops. An egress holds its head free until the grant, so
-the registered request is still offered when it is granted, and a request
-granted in one cycle is cleared from the register in the next.
 A head free needs no macro access, and the discard engine is idle except for
 dropped and flushed chains, so the slot is mostly free. Moving the head frees
 here takes one cycle in ten from each egress reader slot for 256-byte writes,
@@ -192,18 +187,17 @@ bound grows. The bounds are listed in the following table.
 Slot member               Worst-case wait      Measured worst
 ========================= ==================== ==================
 Ingress 0                 7 cycles             7
-Ingress 1 to 4            15 cycles            12
-Local writer              7 cycles             5
+Ingress 1 to 4            15 cycles            13
+Local writer              7 cycles             7
 Egress 0                  7 cycles             7
-Egress 1 to 4             15 cycles            15
+Egress 1 to 4             15 cycles            13
 Discard engine            47 cycles            not measured
-Head free                 48 cycles            20
+Head free                 47 cycles            19
 ========================= ==================== ==================
 
 A head free or the discard engine can find the five other requests of the
 last reader slot granted ahead of it, each after its own worst wait, which
-gives 5 x 8 + 7 cycles, and a head free waits one cycle more to be
-registered. The measured figures are the largest seen in the store unit tests
+gives 5 x 8 + 7 cycles. The measured figures are the largest seen in the store unit tests
 ``test_bank_contention`` and ``test_pair_contention``, in which all six
 writers and five readers run at full rate, and every store unit test checks
 the bounds. ``test_egress0_ahead_of_pairs`` has the pair members write chains
@@ -1396,14 +1390,13 @@ therefore names the TLP whose beats are in the output register, and the read
 pointer, which names the next head to serve. When the end beat has left the
 output register, the head cell is presented on ``o_head_free`` and
 ``o_head_cell`` from the next cycle on, and held until ``i_head_gnt``. The
-store registers it and serves it on its last reader slot from the following
-cycle on, so the chain reads of the next TLP go on meanwhile. The descriptor's credits are presented on ``o_ret_*`` from
+store serves it on its last reader slot, so the chain reads of the next TLP
+go on meanwhile. The descriptor's credits are presented on ``o_ret_*`` from
 the cycle after the head free is granted and are held until ``i_ret_ready``
 is high. The next head free waits while ``o_ret_valid`` is high, even in the
 cycle in which the return is taken, so ``i_ret_ready`` reaches only flops. No
-TLP is launched while every TLP slot is held. A slot is held for about 7
-cycles by a one-cell or two-cell TLP on an idle store, one of them while the
-store registers the head free. Four slots keep
+TLP is launched while every TLP slot is held. A slot is held for about 6
+cycles by a one-cell or two-cell TLP on an idle store. Four slots keep
 two-cell TLPs back to back on port 0, and three let ports 1 to 4 send
 one-cell TLPs at the link rate.
 

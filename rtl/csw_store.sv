@@ -111,25 +111,7 @@ module csw_store
   logic   [$clog2(PORTS+1)-1:0]             last_sel;
   logic   [            PORTS:0][CELL_W-1:0] last_cell;
 
-  // Head frees are served from the cycle after they are raised, so the
-  // head free inputs reach only flops. An egress holds its head free and
-  // cell until the grant, and a request granted now is not taken again.
-  logic   [          PORTS-1:0]             head_wait_r;
-  logic   [          PORTS-1:0][CELL_W-1:0] head_cell_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      head_wait_r <= '0;
-    end else begin
-      head_wait_r <= i_head_free & ~o_head_gnt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    head_cell_r <= i_head_cell;
-  end
-
-  assign last_cell = {head_cell_r, disc_rd_cell};
+  assign last_cell = {i_head_cell, disc_rd_cell};
 
   logic   [SLOTS-1:0]                wr_req;
   logic   [SLOTS-1:0]                wr_sel;
@@ -365,7 +347,7 @@ module csw_store
   logic [PORTS:0] last_upper;
   logic [PORTS:0] last_below;
 
-  assign last_req   = {head_wait_r, disc_rd_req};
+  assign last_req   = {i_head_free, disc_rd_req};
   assign last_upper = last_req & last_mask_r;
   assign last_any   = last_req != '0;
 
@@ -696,8 +678,6 @@ module csw_store
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_wr_gnt & ~i_wr_req) == '0 && (o_rd_gnt & ~i_rd_req) == '0 && (o_head_gnt & ~i_head_free) == '0);
-  a_head_wait_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_wait_r & ~i_head_free) == '0);
   a_last_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       {o_head_gnt, disc_rd_gnt}

@@ -143,11 +143,10 @@ def wait_bound(index, ports):
 
 
 def head_free_bound(ports):
-    """Worst-case wait of a head free: the cycle in which it is registered, then the
-    discard engine and every other port's head free granted ahead of it on the last
-    slot, each after its own worst wait."""
+    """Worst-case wait of a head free: the discard engine and every other port's
+    head free granted ahead of it on the last slot, each after its own worst wait."""
     single = 7
-    return 1 + ports * (single + 1) + single
+    return ports * (single + 1) + single
 
 
 # -----------------------------------------------------------------------------

@@ -216,15 +216,15 @@ test figures are from seed 1.
 | Same run, rate accepted by port 0                        | 124.7 Gb/s    | 126.0 Gb/s               | `make test`   |
 | Same, after 29 one-dword writes from port 0 to the downstream ports filled its posted window before the 256-byte stream | 0 stalls | 0 stalls, 126.0 Gb/s | `make test` |
 | Idle latency, last ingress beat to first egress beat     | 10 cycles     | 8 cycles (posted and peer paths, both directions, one and many beats, pairs included), 9 cycles (read and completion paths) | `make test` |
-| Completions of 512-byte reads from four endpoints, share of the upstream receive rate | 95% | 100.0% | `make test` |
+| Completions of 512-byte reads from four endpoints, share of the upstream receive rate | 95% | 99.8% | `make test` |
 | Same after 10,000 cycles of writes from ports 1 to 3     | 95%           | 99.9%                    | `make test`   |
 | One class of one port starved for 20,000 cycles (posted of port 1, non-posted of port 2, completions of port 3, completions of port 0), other classes keep moving, apart from entries held behind a waiting list head (interface specification, section 7) | every case | all four cases | `make test` |
 | One endpoint writing 512-byte posted writes upstream, share of its link | 95% | 100% (62.1 Gb/s) | `make test` |
-| Four endpoints writing upstream together, share of the upstream link | 95% | 99.7% (123.7 Gb/s) | `make test` |
-| Same run, each port's share of an equal split            | 80%           | 99.7% to 100.1%          | `make test`   |
-| Port 0 writing to both ports of one pair at 95% of each link, share delivered | 95% | 99.8% (both pairs), 0 stalls of port 0 | `make test` |
+| Four endpoints writing upstream together, share of the upstream link | 95% | 99.5% (123.5 Gb/s) | `make test` |
+| Same run, each port's share of an equal split            | 80%           | 99.8% to 100.2%          | `make test`   |
+| Port 0 writing to both ports of one pair at 95% of each link, share delivered | 95% | 99.9% to 100.1% (both pairs), 0 stalls of port 0 | `make test` |
 | Port 0 writing 126 Gb/s to both ports of one pair, posted credit stalls of port 0 in 30,000 cycles | 0 | 0 at seed 1 (also with unroutable writes mixed in), 6 and 18 at seeds 2 and 4 before the latest fixes (not rerun) | `make test` |
-| Spent downstream window, cycles to an UpdateFC with a grown limit | 1,500 | 9 (posted), 10 (completion), 11 (after a 5,000-cycle hold) | `make test` |
+| Spent downstream window, cycles to an UpdateFC with a grown limit | 1,500 | 8 (posted), 9 (completion), 10 (after a 5,000-cycle hold) | `make test` |
 | Both ports of a pair offering their whole windows at once, TLPs taken per cycle | 0.9 | 1.05 | `make test` |
 | Both ports of a pair offering one-beat TLPs for 5,000 cycles, TLPs taken per cycle | 0.9 | 0.056 (writes), 0.032 (reads), listed known failures | `make test` |
 | Mutants killed                                            | 30, at most 2 waived | 28 of 30 killed, 1 proved equivalent (M06), 1 waived (M52) | `make mutants` |
