@@ -1815,16 +1815,17 @@ Unit             Budget  Cells  Flops  Largest parts
                                        cycle (3,274 flops); slot tables; pipeline
                                        occupancy; the prefix header search
                                        (about 1,000)
-``csw_store``    10,000  10,597 618    The read and write multiplexers of four
-                                       banks, the free-list staging, the pair
-                                       picks
+``csw_store``    10,000  12,204 624    The read and write multiplexers of four
+                                       banks, the free-list staging, the bank
+                                       arbiters repeated for four guesses of
+                                       the pair skips (about 1,300)
 ``csw_egress``   7,500   10,885 4,406  Two 256-bit skid cells and the output
                                        register on every port; request header
                                        fields held for the flush's UR completion
 ``csw_queue``    4,000   6,714  1,864  Whole head descriptors (900 flops), posted
                                        counts (550), tail cells (150), the stamp
                                        stage and the descriptor registers
-``csw_fc``       3,000   7,854  1,308  Partner limits and consumed counts, 40 bits
+``csw_fc``       3,000   7,924  1,361  Partner limits and consumed counts, 40 bits
                                        per class and port (section 5.3); growth
                                        judged for eight classes at once, share
                                        and reclaim (about 2,000); receive
@@ -1837,15 +1838,15 @@ Unit             Budget  Cells  Flops  Largest parts
                                        16-bit counters (about 830), flush
                                        sequencing
 ``csw_rst``      \-      52     10     Core reset hold, stale links
-``csw_svc``      2,500   1,227  191    Four slot blocks with synchronizers, INTx
+``csw_svc``      2,500   1,228  191    Four slot blocks with synchronizers, INTx
                                        wires, message choice (75 cells and 24
                                        flops in the minimum build)
 Top glue         \-      70     0      Broadcast and local return decode,
                                        partner reports of stale links
-Total            45,000  71,386 17,001
+Total            45,000  73,064 17,060
 ================ ======= ====== ====== ==============================================
 
-The minimum build counts 69,959 cells and 16,798 flops in the same count.
+The minimum build counts 71,636 cells and 16,857 flops in the same count.
 The release budget of 14,000 flops (planned as the largest lever on the flat
 count) is missed by 3,001. The design held 18,782 flops in the same
 count before this release's changes. The read path without the store's
@@ -1854,14 +1855,16 @@ the other units about 150 more in all. The ingress cell buffers could not be cut
 and pooling each pair's buffers and slot tables, about 1,400 flops, is the
 largest change left.
 
-The flat figure of ``make synth`` for the default build is 119,184
+The flat figure of ``make synth`` for the default build is @@SYN_DEF@@
 standard cells with 4 fakeram7_256x256 and 16 fakeram7_256x32 macros, and
-115,845 for the minimum build, whose hot-plug and INTx logic is gone after
+@@SYN_MIN@@ for the minimum build, whose hot-plug and INTx logic is gone after
 flattening. Both miss the target. The restructure took the design from
 158,390 cells in the same hierarchical count, and this release's changes
-took it from 73,629 to 70,278. The count is now 71,386, after the fixes
-that the gate-level checks found (verification plan, section 9.4) and those
-of the stale link, message routing, prefix credits and completion tags. The ingress misses by the most. Its three
+took it from 73,629 to 70,278. The count is now 73,064, after the fixes
+that the gate-level checks found (verification plan, section 9.4), those
+of the stale link, message routing, prefix credits and completion tags, and
+the timing changes of the store and flow control (section 13.4). The ingress
+misses by the most. Its three
 decoders compare the windows of four or five bridges at full width in each
 TLP's decode, and its cell buffers hold the flops that the registered ready
 and the link rates need. Sharing one decoder per pair of downstream ports
@@ -2156,51 +2159,56 @@ every item below holds. A missing report, section or figure is a failure.
 
 The results of ``make pnr`` are listed in the following table. Setup slack
 is the worst over both corners, and it was worst at WC in every unit. Hold
-slack is that of the worst hold path, at the corner given. Run time is the
-sum of the flow's steps with three cores on a shared machine, and memory is
-the peak of any one step. The rows of ``csw_fc`` and ``csw_store`` give the
-figures of the last stage reported before the run was stopped, after global
-routing for ``csw_fc`` and after synthesis for ``csw_store``, whose macro
-placement had run for over 30 minutes. The rows of ``csw_rst``, ``csw_err``,
-``csw_cfg`` and both egress and ingress layouts are from the RTL with the
-stale link, the message routing, the prefix credits and the 10-bit completion
-tags, laid out while up to five layouts, a synthesis and simulations shared
-eight cores, which lengthened their run times. The RTL of ``csw_svc``,
-``csw_fc``, ``csw_queue`` and ``csw_store`` did not change, and their rows are
-from the earlier runs.
+slack is that of the worst hold path, at the corner given. Every row is from
+the RTL of this release, laid out unit by unit with ``make pnr-<unit>`` on
+checkouts whose RTL of that unit is the release's. Run time is the sum of the
+flow's steps with two cores (three for ``csw_store``) on a machine shared by
+up to four layouts, a synthesis and simulations, and memory is the peak of
+any one step. @@STORE_ROW_NOTE@@
 
 ==================== ====== ====== ======== ===== ======== ======== === ======== ======= ====== =================
 Target               Cells  Macros Core um2 Util. Setup ps Hold ps  DRC Unrouted Time    Memory Result
 ==================== ====== ====== ======== ===== ======== ======== === ======== ======= ====== =================
-``pnr-rst``          101    0      15       0.62  +534.8   +11.3 BC 0   0        5 min   0.9 GB pass
-``pnr-svc``          1,693  0      417      0.47  +456.7   +3.3 BC  0   0        10 min  3.3 GB pass
-``pnr-err``          4,508  0      1,006    0.48  +258.0   +0.0 WC  0   0        34 min  3.2 GB pass
-``pnr-cfg``          10,787 0      2,875    0.45  +135.9   +9.3 BC  0   0        79 min  4.0 GB pass
-``pnr-fc``           11,991 0      3,442    0.43  -330.2   +6.4     \-  \-       \-      \-     fail (route)
-``pnr-queue``        16,245 8      10,946   0.42  +74.3    +1.7 BC  0   0        27 min  6.1 GB pass
-``pnr-store``        19,924 12     39,661   0.40  -167.9   \-       \-  \-       \-      \-     fail (synthesis)
-``pnr-egress_up``    5,577  0      1,715    0.44  +105.8   +8.3 BC  0   0        39 min  2.6 GB pass
-``pnr-egress_dn``    5,699  0      1,651    0.44  +57.2    +5.4 BC  0   0        36 min  2.6 GB pass
-``pnr-ingress_up``   12,872 0      3,730    0.44  +56.3    +3.8 BC  0   0        86 min  4.5 GB pass
-``pnr-ingress_pair`` 19,229 0      5,764    0.43  +59.1    +14.6 BC 0   0        106 min 6.3 GB pass
+``pnr-rst``          101    0      15       0.62  +534.8   +11.3 BC 0   0        1 min   0.9 GB pass
+``pnr-svc``          1,693  0      417      0.47  +452.3   +5.2 BC  0   0        6 min   1.3 GB pass
+``pnr-err``          4,508  0      1,006    0.48  +258.0   +0.0 WC  0   0        15 min  3.0 GB pass
+``pnr-cfg``          10,787 0      2,875    0.45  +135.9   +9.3 BC  0   0        43 min  3.7 GB pass
+``pnr-fc``           11,629 0      3,477    0.42  +87.6    +1.3 BC  0   0        34 min  3.9 GB pass
+``pnr-queue``        16,245 8      10,946   0.42  +74.3    +1.7 BC  0   0        60 min  5.8 GB pass
+@@STORE_ROW@@
+``pnr-egress_up``    5,577  0      1,715    0.44  +105.8   +8.3 BC  0   0        20 min  2.4 GB pass
+``pnr-egress_dn``    5,699  0      1,651    0.44  +57.2    +5.4 BC  0   0        18 min  2.3 GB pass
+``pnr-ingress_up``   12,872 0      3,730    0.44  +56.3    +3.8 BC  0   0        51 min  4.3 GB pass
+``pnr-ingress_pair`` 19,229 0      5,764    0.43  +59.1    +14.6 BC 0   0        68 min  6.2 GB pass
 ==================== ====== ====== ======== ===== ======== ======== === ======== ======= ====== =================
 
-Nine layouts pass. Two units miss setup on paths that run from an input to
-an output, or from an input through deep logic to a flop, which the 30% port
-budget does not allow for:
+Ten layouts pass. ``csw_store`` misses setup on the paths from its request
+inputs to its grant outputs (``o_wr_gnt``, ``o_rd_gnt``, ``o_head_gnt``).
+A grant depends on the requests of the same cycle through the bank scheduler
+of section 2.2: the pair writer picks, the pair skips, which compare each
+reader member's bank with the banks of the picked writers, the last slot's
+round robin, egress 0's rule and the bank arbiters. Such a path must fit the
+667 ps between the input and the output delay. The scheduler now arbitrates
+each bank once for every guess of the pair skips with one-hot round robins,
+the free lists take the late grants as the last select of each update, and
+the scheduler's pins are kept together (section 13.2). Together these took
+the worst path from -147 ps after floorplan and -438 ps after global
+placement to -7 ps and -158 ps, and to @@STORE_GRT@@ after global routing, but
+not to 0. Serving the head frees from registers, which takes the head free
+inputs off every grant path, was also laid out and ended global routing at
+-94.5 ps, so it was taken back. Closing the unit needs grants that leave
+flops, with every requester presenting its next request a cycle ahead, which
+changes the store's interface and every unit that writes, reads or frees
+cells. That change was not made.
 
-* ``csw_store`` grants its writers, readers and head frees in the cycle of
-  the request, so ``o_wr_gnt``, ``o_rd_gnt`` and ``o_head_gnt`` depend on
-  ``i_wr_req``, ``i_rd_req`` and ``i_head_free`` through the bank
-  scheduler. The worst path (``i_wr_req[2]`` to ``o_head_gnt[4]``) misses by
-  168 ps after synthesis, and the free count, which counts the granted pops,
-  by 19 ps.
-* ``csw_fc`` judges credit growth from ``i_cr_hdr`` in the cycle it
-  arrives, and ``o_rx_idle`` depends on that judgement. The path to
-  ``o_rx_idle`` misses by 247 ps after synthesis and by 330 ps after global
-  routing, and the paths to the step registers of ``u_pool`` by 50 ps.
+``csw_fc`` missed by 330 ps before this release on ``o_rx_idle``. The RTL
+forms that output from flops only, but synthesis built the stage's port
+decode from the node that also enables the limits behind the growth
+judgement, so the path ran from ``i_cr_hdr`` through the judgement. The
+judgement now reads the received counts registered one cycle earlier, and a
+per-port stage flop drives ``o_rx_idle`` (section 5.2).
 
-In ``csw_top`` these paths start and end at flops of the neighbouring
+In ``csw_top`` the store's paths start and end at flops of the neighbouring
 units, and the whole design meets setup before placement (``make synth``,
 section 10).
 
@@ -2209,5 +2217,7 @@ section 10).
 
 A layout of units checks each unit against the port budget and leaves out
 what lies between the units: the wiring of ``csw_top``, its floorplan and
-clock tree, and every path between units whose two ends together do not fit
-the budget, such as those of ``csw_store`` and ``csw_fc`` above.
+clock tree, the 70 cells of its own logic (the hot reset of the downstream
+ports, the stale gate of ``pfc_valid`` and the decode of the return sources),
+and every path between units whose two ends together do not fit the budget,
+such as those of ``csw_store`` above.

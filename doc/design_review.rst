@@ -694,7 +694,8 @@ The findings are listed in the following table.
      - critical
      - The scheduler arbitrates each bank once per guess of the pair skips
        with one-hot round robins, proved equal to the previous scheduler
-       at the default parameters, and the scheduler pins are kept together
+       at the default parameters by a miter outside the repository (k
+       induction), and the scheduler pins are kept together
        (``syn/pins_csw_store.tcl``). The unit still misses setup, so the
        grants need a registered form (known issue).
      - ``make pnr-store`` (fails, known issue).
@@ -704,8 +705,9 @@ The findings are listed in the following table.
        the grant cycle and missed setup by up to 42 ps after synthesis.
      - major
      - Each update is built with and without the pop and the grant selects
-       it last; the pops and frees are registered as they are and added to
-       the count at the output.
+       it last, and the pops and frees are registered as they are and added
+       to the count at the output. Equality with the previous free lists was
+       proved outside the repository (eqy, and k induction for the count).
      - ``make pnr-store`` endpoints of ``u_free``; ``test_store`` unit
        builds; ``make formal`` store proofs.
    * - IR-17

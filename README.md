@@ -236,14 +236,14 @@ test figures are from seed 1.
 | Random traffic, seeds 1 to 22 per build                   | pass          | before the latest fixes 20 of 22 passed in each build; after them seeds 1 to 7 of the default build pass and seed 12 stops at time 0 (see known issues); the rest were not rerun | `make test TESTS=test_random SEED=n` |
 | Ordering message model                                    | pass          | pass, 2,800,318 states (not rerun after the latest RTL changes) | `make model` |
 | Ordering pipeline model                                   | pass          | pass, 1,455,186 states (not rerun after the latest RTL changes) | `make model` |
-| Cells per unit, hierarchical count, default build         | under 45,000 in all | 71,386 (table below) | `make size` |
-| Same, minimum build                                       | 15% below default | 69,959 (2.0% smaller), 16,798 flops | `make size` |
-| Flops, default build                                      | 14,000        | 17,001                   | `make size`   |
+| Cells per unit, hierarchical count, default build         | under 45,000 in all | 73,064 (table below) | `make size` |
+| Same, minimum build                                       | 15% below default | 71,636 (2.0% smaller), 16,857 flops | `make size` |
+| Flops, default build                                      | 14,000        | 17,060                   | `make size`   |
 | Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 119,184 | `make synth` |
 | Standard cells, minimum build                             | 15% below default | 115,845 (2.8% smaller) | `make synth` |
 | Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +192 ps | `make synth` |
 | Same, minimum build                                       | 0 ps or more  | +208 ps                  | `make synth`  |
-| Layout of every unit alone at 600 MHz: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 9 of 11 pass; `csw_fc` misses setup by 330 ps and `csw_store` by 168 ps (layout table below) | `make pnr` |
+| Layout of every unit alone at 600 MHz: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 10 of 11 pass; `csw_store` misses setup by @@README_STORE_MISS@@ (layout table below) | `make pnr` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every output | 76 of 76 known in the 2,000 cycles after reset | `make gate-reset` |
 | Synthesized netlist, posted writes end to end on all five ports with the scoreboards | pass | pass, 649 TLPs in 15,148 cycles | `make gate-test` |
 
@@ -255,16 +255,16 @@ section 10). The minimum build differs in `csw_svc` (75 cells, 24 flops) and
 | Unit          | Share   | Cells  | Flops  |
 |---------------|---------|--------|--------|
 | `csw_ingress` | 10,000  | 27,061 | 6,971  |
-| `csw_store`   | 10,000  | 10,597 | 618    |
+| `csw_store`   | 10,000  | 12,204 | 624    |
 | `csw_egress`  | 7,500   | 10,885 | 4,406  |
 | `csw_queue`   | 4,000   | 6,714  | 1,864  |
-| `csw_fc`      | 3,000   | 7,854  | 1,308  |
+| `csw_fc`      | 3,000   | 7,924  | 1,361  |
 | `csw_cfg`     | 5,500   | 4,605  | 1,261  |
 | `csw_err`     | 1,500   | 2,321  | 372    |
 | `csw_rst`     | -       | 52     | 10     |
-| `csw_svc`     | 2,500   | 1,227  | 191    |
+| `csw_svc`     | 2,500   | 1,228  | 191    |
 | Top glue      | -       | 70     | 0      |
-| Total         | 45,000  | 71,386 | 17,001 |
+| Total         | 45,000  | 73,064 | 17,060 |
 
 The default build maps to about 119,000 ASAP7 cells, more than one machine
 here can route (60,000 cells take about 18 GB), so `make pnr` lays out every
@@ -280,16 +280,22 @@ named.
 | Target             | Cells  | Macros | Setup    | Hold         | DRC, unrouted | Result |
 |--------------------|--------|--------|----------|--------------|---------------|--------|
 | `pnr-rst`          | 101    | 0      | +534.8 ps | +11.3 ps BC | 0, 0          | pass   |
-| `pnr-svc`          | 1,693  | 0      | +456.7 ps | +3.3 ps BC  | 0, 0          | pass   |
+| `pnr-svc`          | 1,693  | 0      | +452.3 ps | +5.2 ps BC  | 0, 0          | pass   |
 | `pnr-err`          | 4,508  | 0      | +258.0 ps | +0.0 ps WC  | 0, 0          | pass   |
 | `pnr-cfg`          | 10,787 | 0      | +135.9 ps | +9.3 ps BC  | 0, 0          | pass   |
+| `pnr-fc`           | 11,629 | 0      | +87.6 ps  | +1.3 ps BC  | 0, 0          | pass   |
 | `pnr-queue`        | 16,245 | 8      | +74.3 ps  | +1.7 ps BC  | 0, 0          | pass   |
+@@README_STORE_ROW@@
 | `pnr-egress_up`    | 5,577  | 0      | +105.8 ps | +8.3 ps BC  | 0, 0          | pass   |
 | `pnr-egress_dn`    | 5,699  | 0      | +57.2 ps  | +5.4 ps BC  | 0, 0          | pass   |
 | `pnr-ingress_up`   | 12,872 | 0      | +56.3 ps  | +3.8 ps BC  | 0, 0          | pass   |
 | `pnr-ingress_pair` | 19,229 | 0      | +59.1 ps  | +14.6 ps BC | 0, 0          | pass   |
-| `pnr-fc`           | 11,991 | 0      | -330.2 ps | +6.4 ps     | not reached   | fail, stopped in routing |
-| `pnr-store`        | 19,924 | 12     | -167.9 ps | not reached | not reached   | fail, stopped in macro placement |
+
+Every row is from the RTL of this release, each unit laid out alone with
+`make pnr-<unit>` on a clean checkout whose RTL of that unit is the
+release's (design specification, section 13.4). Plain `make pnr` lays out
+the units one after another, goes on past a failed unit and fails at the end
+naming it; it was not run end to end on the final commit.
 
 `.ci/run` on a clean clone with an empty HOME took 45 minutes on 8 cores,
 alone but for a store proof in its first minutes (lint 21 s, elab 16 s,
@@ -302,11 +308,11 @@ the unit testbenches, which run one after another beside the top-level pool
 Each line is an open item and its reason. No known issue is a data
 corruption or a hang.
 
-- `make pnr` fails for `csw_fc` (setup -330 ps) and `csw_store` (-168 ps), because flow control judges growth from a credit return in the cycle it arrives and the store grants in the cycle of the request, so those paths cross units in one cycle and do not fit the 30% port budgets; registering them is an RTL change not made yet, and only one layout attempt was run.
-- `csw_store`'s macro placement ran for over 30 minutes twice on a loaded machine before it was stopped.
+- `make pnr` fails for `csw_store`: setup @@README_STORE_SLACK@@, because its grants depend on requests of the same cycle through the bank scheduler and must fit the 667 ps between the 30% port delays. The scheduler restructure (proved equal to the previous one), the late-pop free lists and the pin constraints took it from -147 ps after floorplan to -7 ps, but not to 0 after placement; serving the head frees from registers gained nothing and was taken back. Closing it needs grants from flops with requests presented a cycle ahead, a change of the store's interface and of the ingress, egress and local writer, not made (design specification, section 13.4).
+- `csw_store`'s detailed routing needs about 15 GB and over an hour; @@README_ROUTE@@
 - Store of 32 KiB, not 16 KiB: the two throughput targets need about 760 cells of 32 bytes over the 240-cycle credit loop (design review record, DR-12).
-- Area: 71,386 cells (`make size`) and 119,184 standard cells (`make synth`) against 45,000, because three full-width window decoders, the cell buffers the link rates need, two skid cells per egress and 40-bit partner counters exceed their shares (design specification, section 10).
-- Flops: 17,001 against the release budget of 14,000 (`make size`), for the same reasons; pooling each pair's cell buffers and slot tables (about 1,400 flops) is the largest lever left.
+- Area: 73,064 cells (`make size`) and 119,184 standard cells (`make synth`) against 45,000, because three full-width window decoders, the cell buffers the link rates need, two skid cells per egress and 40-bit partner counters exceed their shares (design specification, section 10).
+- Flops: 17,060 against the release budget of 14,000 (`make size`), for the same reasons; pooling each pair's cell buffers and slot tables (about 1,400 flops) is the largest lever left.
 - Minimum build 2.0% smaller (`make size`) and 2.8% (`make synth`) against 15%, because the hot-plug and INTx logic it removes is only about 1,400 cells (DR-13).
 - Both ports of a pair offering one-beat TLPs back to back are taken at 0.056 writes or 0.032 reads per cycle against 0.9 (`test_pair_rate_*`, listed failures), because the downstream credit windows over the credit loop set the rate.
 - Port 0 writing at full rate to both ports of one pair stalls for posted credits for 6 and 18 cycles in 30,000 at seeds 2 and 4 (0 at seed 1), because gaps inside TLPs on the pair lengthen the credit loop.
