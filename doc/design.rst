@@ -1855,9 +1855,9 @@ the other units about 150 more in all. The ingress cell buffers could not be cut
 and pooling each pair's buffers and slot tables, about 1,400 flops, is the
 largest change left.
 
-The flat figure of ``make synth`` for the default build is @@SYN_DEF@@
+The flat figure of ``make synth`` for the default build is 118,894
 standard cells with 4 fakeram7_256x256 and 16 fakeram7_256x32 macros, and
-@@SYN_MIN@@ for the minimum build, whose hot-plug and INTx logic is gone after
+116,659 for the minimum build, whose hot-plug and INTx logic is gone after
 flattening. Both miss the target. The restructure took the design from
 158,390 cells in the same hierarchical count, and this release's changes
 took it from 73,629 to 70,278. The count is now 73,064, after the fixes
@@ -1896,15 +1896,15 @@ cell RAM and the egress: the path is the macro's clock to output (0.22 ns), a
 4:1 bank multiplexer selected by a flop, and the multiplexers in front of the
 egress output register and skid cells, whose enables come from flops and
 ``i_tx_ready``. The worst setup slack at the slow corner after floorplan is
-+192 ps in the default build and +208 ps in the minimum build
++212 ps in the default build and +253 ps in the minimum build
 (``make synth``). Hold is not checked before the clock tree is built. The
 first synthesis of this release missed by 4.5 ps on a path from the
 ``link_up`` input through the growth judgement of flow control to its step
 registers, and the judgement now uses the link state registered one cycle
 earlier. The received counts took the same path to the step registers and,
 through logic that synthesis shared, to ``o_rx_idle``, which failed the
-layout of ``csw_fc`` alone (section 13.4). The flow keeps 16,872 flops in the default build and
-16,665 in the minimum build.
+layout of ``csw_fc`` alone (section 13.4). The flow keeps 16,916 flops in the default build and
+16,709 in the minimum build.
 
 11. Port Services
 =================
@@ -2064,7 +2064,7 @@ The following limitations of the design as built are known.
 13. Layout
 ==========
 
-The default build maps to about 116,000 ASAP7 standard cells, and a layout
+The default build maps to about 119,000 ASAP7 standard cells, and a layout
 of 60,000 cells already needs about 18 GB to route, so the whole design is
 not laid out. ``make pnr`` lays out every unit of ``csw_top`` alone with the
 stock OpenROAD flow on ASAP7 at 600 MHz, from the same ``syn/config.mk`` and
@@ -2164,7 +2164,8 @@ the RTL of this release, laid out unit by unit with ``make pnr-<unit>`` on
 checkouts whose RTL of that unit is the release's. Run time is the sum of the
 flow's steps with two cores (three for ``csw_store``) on a machine shared by
 up to four layouts, a synthesis and simulations, and memory is the peak of
-any one step. @@STORE_ROW_NOTE@@
+any one step. The row of ``csw_store`` gives the figures after global routing, the stage
+at which its setup miss was settled, with the cell count of synthesis.
 
 ==================== ====== ====== ======== ===== ======== ======== === ======== ======= ====== =================
 Target               Cells  Macros Core um2 Util. Setup ps Hold ps  DRC Unrouted Time    Memory Result
@@ -2175,7 +2176,7 @@ Target               Cells  Macros Core um2 Util. Setup ps Hold ps  DRC Unrouted
 ``pnr-cfg``          10,787 0      2,875    0.45  +135.9   +9.3 BC  0   0        43 min  3.7 GB pass
 ``pnr-fc``           11,629 0      3,477    0.42  +87.6    +1.3 BC  0   0        34 min  3.9 GB pass
 ``pnr-queue``        16,245 8      10,946   0.42  +74.3    +1.7 BC  0   0        60 min  5.8 GB pass
-@@STORE_ROW@@
+``pnr-store``        20,601 12     39,877   0.43  -72.2    +17.6 BC \-  \-       37 min  1.4 GB fail (setup)
 ``pnr-egress_up``    5,577  0      1,715    0.44  +105.8   +8.3 BC  0   0        20 min  2.4 GB pass
 ``pnr-egress_dn``    5,699  0      1,651    0.44  +57.2    +5.4 BC  0   0        18 min  2.3 GB pass
 ``pnr-ingress_up``   12,872 0      3,730    0.44  +56.3    +3.8 BC  0   0        51 min  4.3 GB pass
@@ -2193,7 +2194,7 @@ each bank once for every guess of the pair skips with one-hot round robins,
 the free lists take the late grants as the last select of each update, and
 the scheduler's pins are kept together (section 13.2). Together these took
 the worst path from -147 ps after floorplan and -438 ps after global
-placement to -7 ps and -158 ps, and to @@STORE_GRT@@ after global routing, but
+placement to -7 ps and -158 ps, and to -72 ps after global routing, but
 not to 0. Serving the head frees from registers, which takes the head free
 inputs off every grant path, was also laid out and ended global routing at
 -94.5 ps, so it was taken back. Closing the unit needs grants that leave

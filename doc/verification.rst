@@ -1401,20 +1401,20 @@ high.
 9.4 Results
 -----------
 
-The netlist of the default build has 119,184 standard cells, of which 16,872
+The netlist of the default build has 118,894 standard cells, of which 16,916
 are flops, and 20 macros (four ``fakeram7_256x256`` and sixteen
 ``fakeram7_256x32``). Icarus builds it in 10 to 30 seconds and runs 16 to 30
 cycles per second, depending on the load. The results of the RTL with the
-stale link, message routing, prefix credit and 10-bit tag fixes are listed in
-the following table, with wall times measured on a machine of 8 cores shared
-with layouts and simulations.
+timing changes of flow control and the store are listed in the following
+table, with wall times measured on a machine of 8 cores shared with layouts
+and simulations.
 
 ==================== ========================================== ======= ========== ======
 Target               Run                                        Cycles  Wall time  Result
 ==================== ========================================== ======= ========== ======
-``make gate-reset``  76 control outputs, 8 reset edges and      2,008   277 s      pass
+``make gate-reset``  76 control outputs, 8 reset edges and      2,008   73 s       pass
                      2,000 cycles
-``make gate-test``   ``test_posted_raw_back_to_back``, seed 1,  15,148  928 s      pass
+``make gate-test``   ``test_posted_raw_back_to_back``, seed 1,  15,139  590 s      pass
                      649 TLPs checked by the scoreboards
 ==================== ========================================== ======= ========== ======
 

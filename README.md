@@ -220,15 +220,15 @@ test figures are from seed 1.
 | Same after 10,000 cycles of writes from ports 1 to 3     | 95%           | 99.9%                    | `make test`   |
 | One class of one port starved for 20,000 cycles (posted of port 1, non-posted of port 2, completions of port 3, completions of port 0), other classes keep moving, apart from entries held behind a waiting list head (interface specification, section 7) | every case | all four cases | `make test` |
 | One endpoint writing 512-byte posted writes upstream, share of its link | 95% | 100% (62.1 Gb/s) | `make test` |
-| Four endpoints writing upstream together, share of the upstream link | 95% | 99.5% (123.5 Gb/s) | `make test` |
-| Same run, each port's share of an equal split            | 80%           | 99.8% to 100.2%          | `make test`   |
-| Port 0 writing to both ports of one pair at 95% of each link, share delivered | 95% | 99.9% to 100.1% (both pairs), 0 stalls of port 0 | `make test` |
+| Four endpoints writing upstream together, share of the upstream link | 95% | 99.6% (123.6 Gb/s) | `make test` |
+| Same run, each port's share of an equal split            | 80%           | 99.7% to 100.1%          | `make test`   |
+| Port 0 writing to both ports of one pair at 95% of each link, share delivered | 95% | 99.8% to 100.1% (both pairs), 0 stalls of port 0 | `make test` |
 | Port 0 writing 126 Gb/s to both ports of one pair, posted credit stalls of port 0 in 30,000 cycles | 0 | 0 at seed 1 (also with unroutable writes mixed in), 6 and 18 at seeds 2 and 4 before the latest fixes (not rerun) | `make test` |
-| Spent downstream window, cycles to an UpdateFC with a grown limit | 1,500 | 8 (posted), 9 (completion), 10 (after a 5,000-cycle hold) | `make test` |
+| Spent downstream window, cycles to an UpdateFC with a grown limit | 1,500 | 9 (posted), 10 (completion), 11 (after a 5,000-cycle hold) | `make test` |
 | Both ports of a pair offering their whole windows at once, TLPs taken per cycle | 0.9 | 1.05 | `make test` |
 | Both ports of a pair offering one-beat TLPs for 5,000 cycles, TLPs taken per cycle | 0.9 | 0.056 (writes), 0.032 (reads), listed known failures | `make test` |
 | Mutants killed                                            | 30, at most 2 waived | 28 of 30 killed, 1 proved equivalent (M06), 1 waived (M52) | `make mutants` |
-| Line and branch coverage of both builds' tests, RTL as a whole | 90% each | 100% of 2,713 lines and 1,016 branches after 104 line and 26 branch points excluded with reasons | `make coverage` |
+| Line and branch coverage of both builds' tests, RTL as a whole | 90% each | 100% of 2,811 lines and 1,038 branches after 104 line and 26 branch points excluded with reasons | `make coverage` |
 | Cover points of the verification plan hit                 | every one     | 63 of 63                 | `make coverage` |
 | Store cell conservation and exclusive ownership, 2 ports, 4 cells | proved | proved without a bound (abc pdr); 8 cells bounded at 14 cycles | `make formal` |
 | Queue ordering, 2 ports, 4 cells                          | proved        | bounded at 9 cycles (see known issues) | `make formal` |
@@ -239,13 +239,13 @@ test figures are from seed 1.
 | Cells per unit, hierarchical count, default build         | under 45,000 in all | 73,064 (table below) | `make size` |
 | Same, minimum build                                       | 15% below default | 71,636 (2.0% smaller), 16,857 flops | `make size` |
 | Flops, default build                                      | 14,000        | 17,060                   | `make size`   |
-| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 119,184 | `make synth` |
-| Standard cells, minimum build                             | 15% below default | 115,845 (2.8% smaller) | `make synth` |
-| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +192 ps | `make synth` |
-| Same, minimum build                                       | 0 ps or more  | +208 ps                  | `make synth`  |
-| Layout of every unit alone at 600 MHz: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 10 of 11 pass; `csw_store` misses setup by @@README_STORE_MISS@@ (layout table below) | `make pnr` |
+| Standard cells, default build, payload in 4 fakeram7_256x256 and 16 fakeram7_256x32 | under 45,000 | 118,894 | `make synth` |
+| Standard cells, minimum build                             | 15% below default | 116,659 (1.9% smaller) | `make synth` |
+| Worst setup slack at the slow corner after floorplan, 600 MHz, default build | 0 ps or more | +212 ps | `make synth` |
+| Same, minimum build                                       | 0 ps or more  | +253 ps                  | `make synth`  |
+| Layout of every unit alone at 600 MHz: all nets routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | 10 of 11 pass; `csw_store` misses setup by 72 ps after global routing (layout table below) | `make pnr` |
 | Synthesized netlist from X in Icarus, control outputs known after reset | every output | 76 of 76 known in the 2,000 cycles after reset | `make gate-reset` |
-| Synthesized netlist, posted writes end to end on all five ports with the scoreboards | pass | pass, 649 TLPs in 15,148 cycles | `make gate-test` |
+| Synthesized netlist, posted writes end to end on all five ports with the scoreboards | pass | pass, 649 TLPs in 15,139 cycles | `make gate-test` |
 
 The hierarchical count of `make size` per unit is listed in the following
 table against the unit's share of the area target (design specification,
@@ -285,7 +285,7 @@ named.
 | `pnr-cfg`          | 10,787 | 0      | +135.9 ps | +9.3 ps BC  | 0, 0          | pass   |
 | `pnr-fc`           | 11,629 | 0      | +87.6 ps  | +1.3 ps BC  | 0, 0          | pass   |
 | `pnr-queue`        | 16,245 | 8      | +74.3 ps  | +1.7 ps BC  | 0, 0          | pass   |
-@@README_STORE_ROW@@
+| `pnr-store`        | 20,601 | 12     | -72.2 ps  | +17.6 ps BC | not reached   | fail, setup after global routing |
 | `pnr-egress_up`    | 5,577  | 0      | +105.8 ps | +8.3 ps BC  | 0, 0          | pass   |
 | `pnr-egress_dn`    | 5,699  | 0      | +57.2 ps  | +5.4 ps BC  | 0, 0          | pass   |
 | `pnr-ingress_up`   | 12,872 | 0      | +56.3 ps  | +3.8 ps BC  | 0, 0          | pass   |
@@ -297,23 +297,24 @@ release's (design specification, section 13.4). Plain `make pnr` lays out
 the units one after another, goes on past a failed unit and fails at the end
 naming it; it was not run end to end on the final commit.
 
-`.ci/run` on a clean clone with an empty HOME took 45 minutes on 8 cores,
-alone but for a store proof in its first minutes (lint 21 s, elab 16 s,
-coverage 1,384 s, formal 640 s, mutants 662 s). The coverage step is led by
-the unit testbenches, which run one after another beside the top-level pool
-(17 minutes). A machine with 2 cores was not measured.
+`.ci/run` on a clean clone of the final RTL with an empty HOME took 36
+minutes on 8 cores shared with a layout, a synthesis and gate-level and
+random-traffic simulations (lint 19 s, elab 14 s, coverage 1,149 s, formal
+369 s, mutants 607 s). The coverage step is led by the unit testbenches,
+which run one after another beside the top-level pool (15 minutes). A
+machine with 2 cores was not measured.
 
 ## 5. Known Issues
 
 Each line is an open item and its reason. No known issue is a data
 corruption or a hang.
 
-- `make pnr` fails for `csw_store`: setup @@README_STORE_SLACK@@, because its grants depend on requests of the same cycle through the bank scheduler and must fit the 667 ps between the 30% port delays. The scheduler restructure (proved equal to the previous one), the late-pop free lists and the pin constraints took it from -147 ps after floorplan to -7 ps, but not to 0 after placement; serving the head frees from registers gained nothing and was taken back. Closing it needs grants from flops with requests presented a cycle ahead, a change of the store's interface and of the ingress, egress and local writer, not made (design specification, section 13.4).
-- `csw_store`'s detailed routing needs about 15 GB and over an hour; @@README_ROUTE@@
+- `make pnr` fails for `csw_store`: setup -72.2 ps at WC after global routing, because its grants depend on requests of the same cycle through the bank scheduler and must fit the 667 ps between the 30% port delays. The scheduler restructure (proved equal to the previous one), the late-pop free lists and the pin constraints took it from -147 ps after floorplan to -7 ps, but not to 0 after placement; serving the head frees from registers gained nothing and was taken back. Closing it needs grants from flops with requests presented a cycle ahead, a change of the store's interface and of the ingress, egress and local writer, not made (design specification, section 13.4).
+- `csw_store`'s detailed routing needs about 15 GB and over an hour; no run of this release took it to the end on the final RTL, so its routed DRC count is not known.
 - Store of 32 KiB, not 16 KiB: the two throughput targets need about 760 cells of 32 bytes over the 240-cycle credit loop (design review record, DR-12).
-- Area: 73,064 cells (`make size`) and 119,184 standard cells (`make synth`) against 45,000, because three full-width window decoders, the cell buffers the link rates need, two skid cells per egress and 40-bit partner counters exceed their shares (design specification, section 10).
+- Area: 73,064 cells (`make size`) and 118,894 standard cells (`make synth`) against 45,000, because three full-width window decoders, the cell buffers the link rates need, two skid cells per egress and 40-bit partner counters exceed their shares (design specification, section 10).
 - Flops: 17,060 against the release budget of 14,000 (`make size`), for the same reasons; pooling each pair's cell buffers and slot tables (about 1,400 flops) is the largest lever left.
-- Minimum build 2.0% smaller (`make size`) and 2.8% (`make synth`) against 15%, because the hot-plug and INTx logic it removes is only about 1,400 cells (DR-13).
+- Minimum build 2.0% smaller (`make size`) and 1.9% (`make synth`) against 15%, because the hot-plug and INTx logic it removes is only about 1,400 cells (DR-13).
 - Both ports of a pair offering one-beat TLPs back to back are taken at 0.056 writes or 0.032 reads per cycle against 0.9 (`test_pair_rate_*`, listed failures), because the downstream credit windows over the credit loop set the rate.
 - Port 0 writing at full rate to both ports of one pair stalls for posted credits for 6 and 18 cycles in 30,000 at seeds 2 and 4 (0 at seed 1), because gaps inside TLPs on the pair lengthen the credit loop.
 - A broadcast waiting for the replication reserve holds port 0 while a port holding an earlier copy withholds posted credits, because copies are ordered as posted TLPs of port 0 (interface specification, section 11.6).
@@ -329,7 +330,7 @@ corruption or a hang.
 - Mutant M52 (reset value of the queue's read starvation flag) is waived, not proved equivalent, because no list can have a read pending in the first cycle after reset (`mutants/waived.tsv`).
 - The queue ordering proof is bounded at depth 9, and posted progress is proved in cycles with launch room only, because the unbounded ordering proof and the room bound did not converge (verification plan, section 8).
 - The store proof at four cells exercises only writer 0 and no list RAM write, and the eight-cell check is bounded at 14 cycles (verification plan, section 8.1).
-- The unbounded store proof takes 520 to 640 s on an otherwise idle 8-core machine and ran past 600 s on a shared one, because `abc pdr` gives up on single properties by wall-clock time and starts again; its timeout is 1,800 s.
+- The unbounded store proof took 368 s in the clean-clone run of the final RTL and 520 to 640 s on the previous one, and ran past 600 s on a loaded machine, because `abc pdr` gives up on single properties by wall-clock time and starts again; its timeout is 1,800 s.
 - The ordering models were not rerun after the read-path, queue split and reset changes; the pipeline model predates the queue's stamp stage (ordering model report).
 - `rtl/csw_ingress_port.sv` holds about 750 lines of logic, above the 600-line split, because the port's intake, credits, TLP tracking and slot table share registers closely.
 - Verible wraps many assertions at the brackets of `$past` and `$stable`, which reads worse than hand layout; its output stands because `make lint` checks it.
