@@ -233,7 +233,7 @@ test figures are from seed 1.
 | Store cell conservation and exclusive ownership, 2 ports, 4 cells | proved | proved without a bound (abc pdr); 8 cells bounded at 14 cycles | `make formal` |
 | Queue ordering, 2 ports, 4 cells                          | proved        | bounded at 9 cycles (see known issues) | `make formal` |
 | Posted progress, egress of port 0 and port 1              | proved within a bound | a waiting posted head launches by the fourth cycle with launch room, proved without a bound | `make formal` |
-| Random traffic, seeds 1 to 22 per build                   | pass          | before the latest fixes 20 of 22 passed in each build; after them seeds 1 to 7 of the default build pass and seed 12 stops at time 0 (see known issues); the rest were not rerun | `make test TESTS=test_random SEED=n` |
+| Random traffic, seeds 1 to 22 per build                   | pass          | on the final RTL seeds 1 to 7 of the default build pass and seed 12 stops at time 0 (see known issues); seeds 8 to 22 and the minimum build were not rerun | `make test TESTS=test_random SEED=n` |
 | Ordering message model                                    | pass          | pass, 2,800,318 states (not rerun after the latest RTL changes) | `make model` |
 | Ordering pipeline model                                   | pass          | pass, 1,455,186 states (not rerun after the latest RTL changes) | `make model` |
 | Cells per unit, hierarchical count, default build         | under 45,000 in all | 73,064 (table below) | `make size` |
@@ -326,7 +326,7 @@ corruption or a hang.
 - A locked memory read (MRdLk) is answered with a UR completion of type Cpl, not CplLk, and a configuration write completion carries Byte Count 0 as cocotbext-pcie's completers do, where the base specification gives 4; neither was changed.
 - A UR completion made by ingress 0, or one of a flush sent to port 0, can pass a message that the switch queued on port 0 before it, because only configuration completions are ordered behind the switch's own messages (interface specification, section 7).
 - The flush drains about one TLP per two to three cycles and writes each UR completion in at least three cycles, because one local writer serves it; no rate is specified.
-- At `SEED=12` and `SEED=20` every top-level module stops at time 0, because an assertion is evaluated on Verilator's random initial state before the testbench drives any input; the other 20 seeds of 1 to 22 passed `test_random` before the latest fixes, and seeds 1 to 7 of the default build pass after them.
+- At `SEED=12` and `SEED=20` every top-level module stops at time 0, because an assertion is evaluated on Verilator's random initial state before the testbench drives any input; on the final RTL seed 12 still stops there (on `a_restart_rx_idle`) and seeds 1 to 7 of `test_random` pass; the other seeds passed on earlier RTL and were not rerun.
 - Mutant M52 (reset value of the queue's read starvation flag) is waived, not proved equivalent, because no list can have a read pending in the first cycle after reset (`mutants/waived.tsv`).
 - The queue ordering proof is bounded at depth 9, and posted progress is proved in cycles with launch room only, because the unbounded ordering proof and the room bound did not converge (verification plan, section 8).
 - The store proof at four cells exercises only writer 0 and no list RAM write, and the eight-cell check is bounded at 14 cycles (verification plan, section 8.1).
