@@ -2202,7 +2202,7 @@ flops, with every requester presenting its next request a cycle ahead, which
 changes the store's interface and every unit that writes, reads or frees
 cells. That change was not made.
 
-``csw_fc`` missed by 330 ps before this release on ``o_rx_idle``. The RTL
+``csw_fc`` once missed by 330 ps on ``o_rx_idle``. The RTL
 forms that output from flops only, but synthesis built the stage's port
 decode from the node that also enables the limits behind the growth
 judgement, so the path ran from ``i_cr_hdr`` through the judgement. The
