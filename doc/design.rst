@@ -2165,7 +2165,10 @@ checkouts whose RTL of that unit is the release's. Run time is the sum of the
 flow's steps with two cores (three for ``csw_store``) on a machine shared by
 up to four layouts, a synthesis and simulations, and memory is the peak of
 any one step. The row of ``csw_store`` gives the figures after global routing, the stage
-at which its setup miss was settled, with the cell count of synthesis.
+at which its setup miss was settled, with the cell count of synthesis. Its
+detailed routing ended the first pass with 12,134 violations after about 33
+minutes at 15 GB, and was still in its second pass an hour in, so its routed
+DRC count is not known.
 
 ==================== ====== ====== ======== ===== ======== ======== === ======== ======= ====== =================
 Target               Cells  Macros Core um2 Util. Setup ps Hold ps  DRC Unrouted Time    Memory Result

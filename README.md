@@ -310,7 +310,7 @@ Each line is an open item and its reason. No known issue is a data
 corruption or a hang.
 
 - `make pnr` fails for `csw_store`: setup -72.2 ps at WC after global routing, because its grants depend on requests of the same cycle through the bank scheduler and must fit the 667 ps between the 30% port delays. The scheduler restructure (proved equal to the previous one), the late-pop free lists and the pin constraints took it from -147 ps after floorplan to -7 ps, but not to 0 after placement; serving the head frees from registers gained nothing and was taken back. Closing it needs grants from flops with requests presented a cycle ahead, a change of the store's interface and of the ingress, egress and local writer, not made (design specification, section 13.4).
-- `csw_store`'s detailed routing needs about 15 GB and over an hour; no run of this release took it to the end on the final RTL, so its routed DRC count is not known.
+- `csw_store`'s detailed routing needs about 15 GB and over an hour. On the final RTL its first pass ended with 12,134 violations after about 33 minutes, and the run was still in its second pass after an hour, so whether it ends clean is not known.
 - Store of 32 KiB, not 16 KiB: the two throughput targets need about 760 cells of 32 bytes over the 240-cycle credit loop (design review record, DR-12).
 - Area: 73,064 cells (`make size`) and 118,894 standard cells (`make synth`) against 45,000, because three full-width window decoders, the cell buffers the link rates need, two skid cells per egress and 40-bit partner counters exceed their shares (design specification, section 10).
 - Flops: 17,060 against the release budget of 14,000 (`make size`), for the same reasons; pooling each pair's cell buffers and slot tables (about 1,400 flops) is the largest lever left.
