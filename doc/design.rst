@@ -164,7 +164,8 @@ cycles for 512-byte writes at 126 Gb/s, 0.83 of its slot, while four
 downstream ports writing upstream take each bank in about one cycle in five.
 With writers first, about one read in five lost a cycle, the slot was asked
 for nearly every cycle, and the upstream link carried about 91% of its rate
-in ``test_dma_write_four_ports``. With egress 0 ahead it carries 99.5%. In
+in ``test_dma_write_four_ports``. With egress 0 ahead it meets the 95%
+target, with the share measured in the README, section 4. In
 that traffic each downstream port carries a quarter of the upstream rate,
 about half of its link, so the cycle its writer waits costs it no rate. Egress
 0 never goes ahead of ingress 0, which needs 0.84 of its own slot at the same
@@ -1181,17 +1182,16 @@ Case                                            Measured                      Ru
 One endpoint writing 512-byte writes upstream   63.0 Gb/s, window 9 / 288     Flow control rate run
 Four endpoints writing together                 109.8 Gb/s, 27.5 Gb/s each    Flow control rate run
 Four endpoints after port 1 alone at its cap    110.2 Gb/s, 27.5 to 27.7 Gb/s Flow control rate run
-Four endpoints, ``test_dma_write_four_ports``   123.5 Gb/s (99.5% of the      Top level
-                                                link), 0.998 to 1.002 of an
-                                                equal share, windows 4 / 128
-                                                each
+Four endpoints, ``test_dma_write_four_ports``   Windows 4 / 128 each; the     Top level
+                                                rates are in the README,
+                                                section 4
 Spend of a whole window to the grown request    5 cycles, every growable      Flow control unit
                                                 class                         test
 =============================================== ============================= =====================
 
 With four endpoints the upstream egress, not the credits, sets the rate. It
-carries 99.5% of the upstream link because egress 0 goes ahead of the pair
-writers on its banks (section 2.2).
+meets the upstream link target (README, section 4) because egress 0 goes
+ahead of the pair writers on its banks (section 2.2).
 
 5.3 Registers
 -------------

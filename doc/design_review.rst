@@ -315,8 +315,9 @@ The findings are listed in the following table.
      - None in this build. The store's cells are set by the two targets'
        windows (DR-12). The figure is stated in the design specification,
        section 5.
-     - ``test_dma_write_four_ports`` (99.5% of the upstream link once RV-11
-       was fixed); ``test_dma_write_one_port`` reaches the link rate.
+     - ``test_dma_write_four_ports`` (meets the target once RV-11 was
+       fixed; share in the README, section 4); ``test_dma_write_one_port``
+       reaches the link rate.
    * - IR-4
      - During ``rc.enumerate()`` the root complex numbers one bridge at a
        time. While it scanned below bridge 1, bridges 2 to 4 still held bus
@@ -604,7 +605,7 @@ The findings are listed in the following table.
      - Egress 0 goes ahead of the pair writer slots on a bank that owes
        neither group, so the two groups still alternate and no wait bound
        grows (design specification, section 2.2).
-     - ``test_dma_write_four_ports`` (99.5% of the upstream link);
+     - ``test_dma_write_four_ports`` (share in the README, section 4);
        store unit case ``test_egress0_ahead_of_pairs``.
    * - IR-8
      - A UR head rewrite waiting for its bank grant wrote buffer data that
